@@ -1,0 +1,324 @@
+Colonia-BF architecture
+=======================
+
+Colonia-BF is a delay-and-sum beamformer built around one wide array: 128 channel
+slices by 8 depths of 4-tap interpolators, forming 16 pixels every core cycle. RF
+is captured into DRAM first and read back tile by tile into on-chip channel
+buffers, so the array never waits for the converter and several angles can be
+beamformed out of one buffer fill. The method follows the row-by-row delay-and-sum
+with cyclic per-channel buffers of "A New Architecture for Fast Ultrasound Imaging"
+(sections 2 and 3), with receive delays shared over columns and fractional-delay
+filters chosen by the fractional delay.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Job
+   * - capture
+     - ``cbf_capture*``
+     - frame domain: offset, mask, equalizer, saturation, framing; 32-row FIFO to the
+       core; slot allocation and four-row write bursts
+   * - acquisition ring
+     - ``cbf_acq_ring``
+     - ownership and status of the 64 slots
+   * - descriptor engine
+     - ``cbf_desc*``
+     - descriptor fetch, checks, the two configuration banks, completion records
+   * - registers
+     - ``cbf_regs``
+     - APB4 register file, shadows, counters, interrupt
+   * - memory ports
+     - ``cbf_axi_*``
+     - the RF port and the image port, with an ensemble tag on every burst
+   * - tile scheduler
+     - ``cbf_sched*``, ``cbf_window_ctrl``
+     - loop order, row ranges, RF reads, the buffer window, band issue, aborts
+   * - delay generator
+     - ``cbf_delay*``
+     - transmit delays, receive square roots, aperture and apodization tables
+   * - channel buffers
+     - ``cbf_chbuf*``
+     - 128 cyclic buffers of 512 samples, a 32-sample window per channel per cycle
+   * - interpolation array
+     - ``cbf_interp*``
+     - 128 slices by 8 depths of 4-tap, 16-phase filters with apodization
+   * - summing network
+     - ``cbf_sum*``
+     - two masked 128-input adder trees per depth
+   * - compound accumulator
+     - ``cbf_compound*``
+     - 512 x 128 x 32-bit tile, read-modify-write per cycle
+   * - output stage
+     - ``cbf_out*``
+     - rounding, shift, saturation, transpose to raster rows, image bursts
+
+Loop order
+----------
+
+The scheduler walks every ensemble as follows::
+
+    for each tile of 512 image rows (the last one may be shorter)
+      for each angle of the ensemble that was not dropped
+        for each band of 8 rows in the tile
+          for p = 0 .. 63: columns p and p + 64, 16 pixels per cycle
+
+One (tile, angle) pass is a segment. The angles of a tile meet in the compound
+accumulator, which holds the tile's running sum. The first pass writes it, middle
+passes add to it, and the last pass adds and sends the sum to the output stage
+without writing it back. A single surviving angle goes straight to the output.
+
+A default angle of 2,560 rows is 320 bands of 64 cycles, 20,480 cycles in all.
+
+The column pair and the offset ring
+-----------------------------------
+
+In cycle ``p`` of a band, slice ``e`` looks at its offset to column ``p``,
+``d = e - p``. If ``d`` lies in -32 to 31 it serves column ``p``. Otherwise, if
+``d - 64`` does, it serves column ``p + 64``. Otherwise it is idle, because both
+columns are more than half an aperture away. For example, at ``p`` = 10 slice 5
+serves column 10 with ``d = -5``, and slice 50 serves column 74 with ``d = -24``.
+At ``p`` = 60 slice 5 is idle: column 60 is 55 elements away and column 124 even
+further.
+Every channel serves at most one of the two columns, so the two adder trees of a
+depth take disjoint sets of slices.
+
+Receive delay and apodization depend only on the offset and the row, so a band
+needs one table of 64 offsets per row. The table is loaded into a ring of 64
+positions that turns one place per cycle, and slice ``e`` reads position
+``e mod 64``. Slices ``e`` and ``e + 64`` always see the same offset, and no slice
+needs a wide multiplexer.
+
+Stream positions and the window
+-------------------------------
+
+Each channel buffer holds 512 positions. Positions form a stream rather than row
+numbers: each segment takes the next free run of positions, so the rows of the next
+angle land behind the current angle's rows and can be fetched while the current
+angle drains. Row ``R`` of a segment that starts at row ``lo`` and position ``pos``
+sits at ``(R - lo + pos) mod 512``.
+
+The window controller keeps three pointers in position space: released (the oldest
+position still needed), reserved (the next to fetch into) and landed (the next whose
+data has not arrived). A 4-row read is issued only if it fits below released + 512,
+a band is issued only when its highest needed position is below landed, and a band
+releases its low position after its last buffer read. Reads return in order on one
+AXI ID, so the buffer itself is the landing space and no read data buffer is needed.
+
+A band's range comes from the same arithmetic as the delay generator. The minimum
+delay is at its first row, offset 0 and the leading transmit column, the maximum at
+its last row, the trailing column and the widest aperture offset. Both are clipped
+to the acquisition, so a band near the end of the acquisition never waits for a row
+that will not come.
+
+Flow control and budgets
+------------------------
+
+The converter never waits. One row per frame crosses into a 32-row FIFO, which
+covers about 240 core cycles of write-channel stall. RF reads are limited by the
+window and by 32 outstanding bursts. At 300 ns (144 cycles) of DRAM latency a
+20-degree segment at ``k`` = 4 fetches about 0.68 beats per cycle, so about 7 bursts
+are in flight, and 10 while refilling after a segment change.
+
+Once issued, a band takes 64 cycles and nothing after issue stalls. The output
+stage has four band buffers, because a buffer is held from issue through the
+pipeline, the 64 cycles of the band and the drain of its 32 beats under write
+backpressure. The scheduler holds one credit per free buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - RF port write (capture)
+     - 128 Gb/s peak, 52% of 245.8 Gb/s
+   * - RF port read, 8 angles over 20 degrees at ``k`` = 4
+     - about 150 Gb/s, 61%
+   * - image port write, single-angle ensembles
+     - 112 Gb/s, 46%
+   * - channel buffers
+     - 917,504 flop bits
+   * - compound accumulator
+     - 2 Mbit in 32 macros of 256 x 256
+   * - capture FIFO, band buffers, delay tables
+     - 57 kbit, 64 kbit, about 32 kbit
+
+Internal interfaces
+-------------------
+
+Every unit runs on the core clock with the core reset unless stated. Types come from
+``cbf_pkg``. A "beat" below is one band cycle: a band occupies ``NUM_PAIRS``
+consecutive beats (pair 0 to ``NUM_PAIRS - 1``) and never stalls once issued. Units
+downstream of issue have a fixed latency and no backpressure, and every unit passes
+its ``beat_ctx_t`` along with its data so the context arrives with the pixels it
+describes. Beats of two bands may follow back to back, or with any gap between them.
+
+Delay generator (``cbf_delay_gen``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_cfg``
+     - ``cfg_bank_t [1:0]``
+     - both configuration banks, static while a bank is in use
+   * - ``i_cfg_load``
+     - ``logic [1:0]``
+     - pulse: bank ``b`` was written, derive its tables (``THR``, ``DSQ``, ``C`` and
+       ``S`` of every angle)
+   * - ``o_cfg_ready``
+     - ``logic [1:0]``
+     - bank's derived tables are valid; cleared by ``i_cfg_load``
+   * - ``i_prep_valid``, ``o_prep_ready``, ``i_prep_band``
+     - valid/ready, ``band_t``
+     - the next band whose table is to be built, in issue order
+   * - ``o_issue_ready``
+     - ``logic``
+     - the oldest prepared table is complete and a band may start this cycle
+       (also in the final beat of the running band)
+   * - ``i_issue``
+     - ``logic``
+     - start the oldest prepared band; only with ``o_issue_ready``
+   * - ``o_valid``, ``o_ctx``
+     - ``logic``, ``beat_ctx_t``
+     - one beat per band cycle, a fixed latency after ``i_issue``
+   * - ``o_base``
+     - ``base_t [NUM_DEPTHS-1:0][1:0]``
+     - ``tx8 - T0 + 8`` of depth ``j`` for column ``p`` (index 0) and
+       ``p + NUM_PAIRS`` (index 1)
+   * - ``o_ring``
+     - ``dly_entry_t [APERTURE-1:0][NUM_DEPTHS-1:0]``
+     - ring position ``i`` holds offset ``((i - p + 32) mod 64) - 32`` of each depth
+
+The table of a band is its 8 rows by 64 offsets of ``{rx8, w}``. Tables are built
+one band ahead into two buffers, so a band can be prepared while the previous one
+runs. Slice ``e`` reads ring position ``e mod 64``.
+
+Channel buffers (``cbf_chbuf``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_wr_valid``, ``i_wr_pos``, ``i_wr_beat``
+     - ``logic``, ``pos_t``, ``logic [ROW_BEAT_W-1:0]``
+     - one landed RF beat: the samples of position ``i_wr_pos`` for channels
+       ``BEAT_CHANNELS * i_wr_beat`` upward
+   * - ``i_wr_data``
+     - ``sample_t [BEAT_CHANNELS-1:0]``
+     - low 14 bits of each 16-bit sample of the beat
+   * - ``i_rd_valid``, ``i_rd_block``
+     - ``logic``, ``block_t [NUM_CHANNELS-1:0]``
+     - per channel, the block holding the window start
+   * - ``o_rd_data``
+     - ``sample_t [NUM_CHANNELS-1:0][BUF_WINDOW-1:0]``
+     - ``CHBUF_RD_LAT`` cycles later, positions ``16 b`` to ``16 b + 31`` (mod 512),
+       index 0 first
+
+A read and a write of one position in the same cycle may return either value,
+because the window rules never let a band use a position that is being written.
+
+Interpolation array (``cbf_interp_array``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Inputs are the delay generator's beat (``i_valid``, ``i_ctx``, ``i_base``,
+``i_ring``) and the coefficients of both banks
+(``coef_t [1:0][NUM_PHASES-1:0][NUM_TAPS-1:0] i_coef``). It drives the channel
+buffers' read port (``o_rd_valid``, ``o_rd_block``) and takes ``i_rd_data``. For
+each beat it produces ``o_valid``, ``o_ctx``,
+``contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_contrib`` and
+``col_sel_e [NUM_CHANNELS-1:0] o_sel``, and ``o_read_done`` pulses once per band in
+the cycle after its last buffer read.
+
+Slice ``e`` in beat ``p`` serves column ``p`` when ``e - p`` lies in -32 to 31,
+column ``p + 64`` when ``e - p - 64`` does, and is idle otherwise. Its window starts
+at the block holding position ``(max(n_0 - 1, 0) + pos_off) mod 512``, where ``n_0``
+is its depth-0 row. Idle slices output zero.
+
+Summing network (``cbf_sum_net``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Takes ``i_valid``, ``i_ctx``, ``i_contrib`` and ``i_sel`` and gives ``o_valid``,
+``o_ctx`` and ``tree_t [NUM_DEPTHS-1:0][1:0] o_sum``: per depth the sum over the
+slices tagged ``COL_LOW`` (index 0) and ``COL_HIGH`` (index 1).
+
+Compound accumulator (``cbf_compound``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Takes ``i_valid``, ``i_ctx`` and ``i_sum`` and gives ``o_valid``, ``o_ctx`` and
+``acc_t [NUM_DEPTHS-1:0][1:0] o_pix`` for the beats of ``ROLE_LAST`` and
+``ROLE_ONLY`` bands only. The tile is addressed by ``tile_band`` and the column. A
+pass's write of a pixel always lands before the next pass reads it, also when a
+tile has one band and the next band follows back to back.
+
+Output stage (``cbf_out``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Takes ``i_valid``, ``i_ctx`` and ``i_pix``, the output shifts and image bases of both
+banks, and an abort (``i_abort_valid``, ``i_abort_tag``) after which no further
+burst of that tag is issued. It rounds, shifts and saturates, transposes each band
+into raster order in one of four band buffers, and writes 16-beat bursts on a write
+request interface toward the image port (``o_aw_valid``, ``i_aw_ready``,
+``o_aw_addr``, ``o_aw_len``, ``o_aw_tag``, ``o_aw_final`` for the last burst of an
+ensemble; ``o_w_valid``, ``i_w_ready``, ``o_w_data``, ``o_w_last``). It returns a
+credit (``o_credit``) each time a band buffer is free again, and reports
+``o_sat_valid``, ``o_sat_tag`` and ``o_sat_count`` for the saturated pixels of each
+beat.
+
+Datapath (``cbf_datapath``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The datapath wires the delay generator, channel buffers, interpolation array,
+summing network, compound accumulator and output stage together. The scheduler
+drives it, and the image port takes its write requests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Meaning
+   * - ``i_cfg``, ``i_cfg_load``, ``o_cfg_ready``
+     - as the delay generator
+     - configuration banks (the coefficients and output settings are read from
+       them too)
+   * - ``i_prep_valid``, ``o_prep_ready``, ``i_prep_band``
+     - as the delay generator
+     - bands to prepare, in issue order
+   * - ``o_issue_ready``, ``i_issue``
+     - as the delay generator
+     - band issue
+   * - ``i_wr_valid``, ``i_wr_pos``, ``i_wr_beat``, ``i_wr_data``
+     - as the channel buffers
+     - landed RF beats
+   * - ``o_read_done``
+     - ``logic``
+     - a band has made its last buffer read, in issue order
+   * - ``i_abort_valid``, ``i_abort_tag``
+     - ``logic``, ``tag_t``
+     - drop the image writes of an ensemble
+   * - ``o_credit``
+     - ``logic``
+     - an output band buffer became free
+   * - ``o_sat_valid``, ``o_sat_tag``, ``o_sat_count``
+     - as the output stage
+     - saturated pixels per beat
+   * - ``o_aw_*``, ``i_aw_ready``, ``o_w_*``, ``i_w_ready``
+     - as the output stage
+     - image write requests
+   * - ``o_busy``
+     - ``logic``
+     - a band is in the array this cycle
+
+The output stage has four band buffers, so the scheduler starts with four credits
+and issues a band that produces output only while it holds one.

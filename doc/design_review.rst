@@ -1,0 +1,149 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and
+worked concrete cases through it. Each fault below was shown with a failing case and
+the plan was changed. The last column names the test or run that covers the fix,
+or says that it is not written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An image write error of ensemble e arrives about 240 cycles after its last
+       band, while e+1 runs. Aborting "the current ensemble" kills e+1 and reports
+       e as good. An RF read error on e+1's prefetch while e drains is the mirror
+       case.
+     - high
+     - Every burst carries its ensemble's tag, an error aborts only the tagged
+       ensemble, and each record takes its own status.
+     - not yet written (top-level error test)
+   * - 2
+     - A core reset in mid-burst. AXI cannot abandon a burst, so stale beats and
+       responses shift every later transfer.
+     - high
+     - The core reset is ARESETn of both ports, so the interconnect and memory reset
+       with it. Responses with nothing outstanding are dropped and asserted.
+     - not yet written (top-level reset test)
+   * - 3
+     - A frame-only reset sets the FIFO write pointer to zero. The Gray code jumps
+       several bits and the core sees up to 27 stale rows, possibly with a start.
+     - high
+     - Each domain's reset is synchronized into the other, and the FIFO pointers and
+       synchronizers stay at zero until a handshake completes.
+     - not yet written (capture unit test with frame reset)
+   * - 4
+     - A frame reset spanning an acquisition start. The start is never seen, so
+       every later ensemble compounds RF one angle off with good records.
+     - high
+     - A frame reset disarms capture and ends the epoch. The ensemble that spans it
+       ends with ``EPOCH_END`` and software re-arms at angle 0.
+     - not yet written
+   * - 5
+     - A band whose rows span 510 to 512 positions. The 4-row group of its high row
+       never fits below released + 512, so the read and the band wait on each other
+       for ever.
+     - medium
+     - The descriptor check bounds the aligned band span to 512 positions, and the
+       window controller's progress is proven.
+     - not yet written
+   * - 6
+     - Unclipped band ranges. The last 13 bands of a 2,560-row angle need rows past
+       the acquisition that are never fetched, so the last ensemble of a run never
+       completes. A large t0 also breaks the monotonic band low positions.
+     - high
+     - Band ranges are clipped to the segment's clipped range before they become
+       positions.
+     - not yet written
+   * - 7
+     - A transport layer that holds valid high. An acquisition runs to 4,096 samples
+       and swallows the next start, so every second acquisition vanishes.
+     - medium
+     - A start always closes the open acquisition, and the configured length caps
+       it.
+     - not yet written (capture unit test, continuous valid)
+   * - 8
+     - Two output band buffers held from issue to drain need latency plus drain
+       within 64 cycles. With about 30 stages and 70% write-ready each band loses
+       about 10 cycles and single-angle ensembles miss the cycle target.
+     - medium
+     - Four band buffers.
+     - not yet written
+   * - 9
+     - Phase-by-phase 4-tap filter design leaves an error common to every channel
+       of about -32 dB, and a joint design only about -38 dB, short of 40 dB.
+     - high
+     - The reference is ideal band-limited interpolation, capture gains a shared
+       5-tap equalizer designed jointly with the phase sets, and the budget is
+       computed before the datapath is fixed.
+     - ``make accuracy``
+   * - 10
+     - A truncating square root biases every channel by -1/64 sample, a pure time
+       shift worth about -32 dB.
+     - high
+     - Three extra digits and rounding to nearest. Bias at most 1/512 and error at
+       most 1/128 sample.
+     - not yet written (square-root unit test)
+   * - 11
+     - A transmit delay accumulated over 4,095 rows in a 24-bit add keeps 12
+       fraction bits and drifts by up to 0.5 sample.
+     - high
+     - 23 fraction bits, exact integer accumulation re-seeded every band from a
+       per-row product, adds split at 24 bits with a registered carry.
+     - not yet written (delay generator unit test)
+   * - 12
+     - An ensemble that writes no image has nothing to trigger its record, so
+       records overtake each other or never appear.
+     - medium
+     - A record follows the last image response, or the end of processing for an
+       ensemble without image. Records are written in ensemble order.
+     - not yet written
+   * - 13
+     - The read budget assumed 5 bursts in flight where a 20-degree segment needs
+       about 7, and 10 after a segment change.
+     - low
+     - Figure corrected; 32 outstanding reads are provided.
+     - not yet written (throughput run)
+   * - 14
+     - Software stops capture after 12 acquisitions of an 8-angle ensemble, queues
+       B and C and re-arms. One reading of the plan gives B the new acquisitions and
+       leaks the four old slots, another compounds C's angles with B's data.
+     - high
+     - The specification defines the end of an epoch: queued descriptors use up
+       complete old sets, a partial set ends with ``EPOCH_END``, leftover slots are
+       freed and counted, and later descriptors start at sequence 0.
+     - not yet written
+   * - 15
+     - The start of the last acquisition of a burst is lost at a full FIFO. No later
+       row carries the report, so the ensemble waits for it for ever.
+     - high
+     - Lost starts and drop marks are held on the frame side and pushed as entries
+       without data as soon as the FIFO has room.
+     - not yet written (capture unit test)
+   * - 16
+     - A completion ring without a read pointer. Software delayed by 10 ms loses 9
+       of 25 records to overwriting.
+     - medium
+     - Software writes ``CPL_TAIL``. An ensemble starts only with a free record
+       entry.
+     - not yet written
+   * - 17
+     - Capture settings written at 480 MHz and used at 62.5 MHz with no defined
+       crossing or time of effect. An ensemble can be filtered with an equalizer
+       that does not match its interpolation coefficients, or a multi-bit offset
+       sampled mid-change.
+     - medium
+     - The capture set crosses as one set by handshake at arming, and the
+       interpolation coefficients are bound to the same epoch.
+     - not yet written (capture unit test)
+
+Noted, not a fault: at k of about 8.9 (7 MHz arrays at lambda pitch) and 20 degrees,
+angle and tile changes stall, by about 2,400 cycles per angle in ascending angle
+order and about 1,400 with alternating order. The interface specification describes
+the stall and the angle-order guidance.

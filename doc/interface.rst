@@ -1,0 +1,866 @@
+Colonia-BF interface specification
+==================================
+
+Colonia-BF takes 128 channels of 14-bit RF from a converter transport layer, stores
+every acquisition in a ring in DRAM, and beamforms it into a 128-column image of up
+to 4,096 rows, compounding up to 32 plane-wave steering angles per image. Software
+describes each image (an ensemble) with a descriptor in a ring in DRAM, and the block
+answers each descriptor with one completion record in a second ring. This document
+gives everything that can be seen at the ports and registers, in enough detail to
+build a reference model from it. The block's internals are described in the
+architecture document.
+
+Sizes quoted here are those of the full build (``NUM_CHANNELS`` = 128,
+``NUM_DEPTHS`` = 8). The reduced build (16 channels, 2 depths) differs only where
+a table says so.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - frame
+     - ``i_frame_clk``, the converter frame clock, 62.5 MHz
+     - ``i_frame_rst_n``, synchronous, active low
+     - frame input, offset, mask, equalizer, capture saturation, FIFO write side
+   * - core
+     - ``i_clk``, 480 MHz
+     - ``i_rst_n``, synchronous, active low
+     - everything else, including the APB subordinate and both AXI managers
+
+The core reset is also ARESETn of both AXI ports and PRESETn of the APB port, so the
+interconnect and the memory behind the AXI ports must be reset with it. Each reset
+must be held for at least four cycles of its own clock. The two clocks are
+asynchronous.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_frame_clk``
+     - in
+     - 1
+     - frame clock
+   * - ``i_frame_rst_n``
+     - in
+     - 1
+     - frame-domain reset
+   * - ``i_frame_valid``
+     - in
+     - 1
+     - the frame carries one sample per channel
+   * - ``i_frame_start``
+     - in
+     - 1
+     - the frame is the first of an acquisition (ignored without ``i_frame_valid``)
+   * - ``i_frame_data``
+     - in
+     - 128 x 14
+     - channel ``c`` in bits ``[14c+13:14c]``, two's complement
+   * - ``i_clk``
+     - in
+     - 1
+     - core clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - core reset, ARESETn and PRESETn
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address, bits ``[1:0]`` ignored
+   * - ``i_pwdata``, ``o_prdata``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes; a register is written only where all four are set
+   * - ``i_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1
+     - APB4 response
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled status bit is set
+   * - ``o_rf_aw*``, ``o_rf_w*``, ``i_rf_b*``
+     - mgr
+     - AXI4
+     - RF port write channels (capture)
+   * - ``o_rf_ar*``, ``i_rf_r*``
+     - mgr
+     - AXI4
+     - RF port read channels (RF row reads)
+   * - ``o_img_aw*``, ``o_img_w*``, ``i_img_b*``
+     - mgr
+     - AXI4
+     - image port write channels (image and completion records)
+   * - ``o_img_ar*``, ``i_img_r*``
+     - mgr
+     - AXI4
+     - image port read channels (descriptors)
+
+Each AXI4 port has the full signal set with these widths: address 40 bits, data 512
+bits, ID 4 bits, ``LEN`` 8 bits. The signal names are the AXI names in lower case
+behind the port prefix (``o_rf_awaddr``, ``i_rf_rvalid``, ``o_img_wstrb``). The
+block drives ``ID`` = 0 on every request, ``SIZE`` = 6 (64 bytes), ``BURST`` = INCR,
+``LOCK`` = 0, ``CACHE`` = 4'b0011, ``PROT`` = 3'b000, ``QOS`` = 0 and full write
+strobes. Every burst is at most 16 beats and aligned to its size, so no burst
+crosses a 4 KiB boundary. ``RREADY`` and ``BREADY`` are held high while the core is
+out of reset. An ``RRESP`` or ``BRESP`` of SLVERR or DECERR is an error response.
+
+Operation
+---------
+
+Software writes the ring bases and sizes, the capture settings and the interpolation
+coefficients, enables the descriptor engine, and arms capture. The transmit sequence
+then fires one plane wave per acquisition, cycling through the angles of each
+ensemble in descriptor order. Every acquisition is written to the next free slot of
+the acquisition ring. Once all acquisitions of an ensemble are in the ring, the
+block beamforms them, writes the compounded image, frees their slots and writes the
+ensemble's completion record. Capture and beamforming overlap: while one ensemble is
+beamformed the next is being captured.
+
+Acquisitions and framing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An acquisition is the run of valid frames that begins with a frame carrying both
+``i_frame_valid`` and ``i_frame_start``. It ends at whichever comes first:
+
+- the next frame with ``i_frame_start`` (which begins the next acquisition),
+- the first frame without ``i_frame_valid``,
+- the configured length ``ACQ_LENGTH`` (1 to 4,096 samples).
+
+Valid frames past the length and valid frames that belong to no acquisition are
+ignored and counted in ``CNT_IGNORED_FRAMES``. A transport layer that holds
+``i_frame_valid`` high all the time is therefore legal. Sample ``n`` of an
+acquisition (``n`` = 0 for the start frame) is row ``n`` of its slot. The number of
+rows received, ``L``, is recorded with the slot and can be less than ``ACQ_LENGTH``.
+
+Arming, epochs and sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Nothing is captured while capture is disarmed. Writing ``CTRL.ARM`` starts a new
+epoch: the capture settings and the interpolation coefficients in the registers are
+taken as one set for the epoch, sent to the frame domain by handshake, and capture
+arms once the frame domain has the set (``STATUS.ARMED``). Writing ``CTRL.DISARM``,
+writing ``CTRL.ARM`` while armed, a frame-domain reset and a core reset each end the
+current epoch.
+
+Every acquisition start seen while armed takes the next sequence number of the
+epoch, starting at 0, whether the acquisition is captured or lost. Ensembles take
+sequence numbers in descriptor order: an ensemble of ``N`` angles owns the ``N``
+numbers that follow the previous ensemble's in the same epoch, and its angle ``a``
+is the acquisition with number ``s + a``. A number whose acquisition was lost is a
+dropped angle. An ensemble never spans two epochs.
+
+When an epoch ends, the frame domain reports how many starts it saw (``T``), and
+the descriptor engine records the descriptor ring tail at that moment. Descriptors
+before that tail are served from the ended epoch as long as complete sets remain:
+
+- an ensemble whose numbers all lie below ``T`` runs normally;
+- an ensemble with some numbers below ``T`` and some at or above it is aborted
+  with status ``EPOCH_END``, its acquisitions are freed, and the next descriptor
+  starts the following epoch at number 0;
+- a descriptor whose first number is ``T`` starts the following epoch at number 0.
+
+Once the engine reaches the recorded tail, every slot of the ended epoch that no
+ensemble took is freed and counted in ``CNT_DISCARDED``, and ``IRQ_STATUS.DISCARD``
+is set. Descriptors from the recorded tail on belong to the following epoch. The
+interpolation coefficients applied to an ensemble are those of the epoch that
+captured its acquisitions, so they always match the equalizer that filtered them.
+
+Example: descriptor A has 8 angles, software stops capture after 12 acquisitions,
+queues B and C (8 angles each), and re-arms. A takes numbers 0 to 7. B takes 8 to
+11, finds the epoch ended at 12, and is aborted with ``EPOCH_END``. C takes numbers
+0 to 7 of the new epoch.
+
+Capture
+~~~~~~~
+
+Each channel is processed in the frame domain as follows, with ``o`` the channel's
+offset and ``x[n]`` = 0 for ``n`` outside the acquisition:
+
+1. ``x[n] = in[n] - o`` (15 bits), or 0 when the channel is masked.
+2. ``v[n] = c0 x[n] + c1 (x[n-1] + x[n+1]) + c2 (x[n-2] + x[n+2])``.
+3. ``y[n] = sat14((v[n] + 512) >>> 10)``, each saturated sample counted in
+   ``CNT_CAPTURE_SAT``.
+
+The equalizer is centered, so it adds no delay, and ``c0`` = 1024 with
+``c1`` = ``c2`` = 0 passes ``x`` unchanged (the reset value). The coefficients are
+shared by every channel. Row ``n`` of the slot holds ``y[n]`` of every channel.
+
+Each 128-sample row crosses to the core through a FIFO of 32 rows and is written to
+DRAM in bursts of four rows. The FIFO absorbs write-channel stalls of about 240 core
+cycles at the full frame rate. Three things can keep an acquisition out of the ring:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - no free slot at the acquisition start
+     - acquisition dropped whole, ``CNT_DROP_RING`` counted
+   * - FIFO full during the acquisition, or at its start
+     - rest of the acquisition discarded, slot marked dropped, ``CNT_DROP_FIFO``
+       counted
+   * - write error response on any of its bursts
+     - slot marked write error, ``CNT_WRITE_ERR`` counted
+
+A dropped acquisition still takes its sequence number, so its ensemble sees the
+angle as dropped. A start or an end that could not enter the FIFO is held in the
+frame domain and sent as soon as the FIFO has room, without waiting for a later
+row, so the core always learns of every start. ``IRQ_STATUS.DROP`` is set with every
+dropped acquisition. A slot becomes ready for beamforming only when every write
+response of its acquisition has returned.
+
+Beamforming
+~~~~~~~~~~~
+
+The image of an ensemble has ``R`` rows (``ROW_COUNT``) of 128 columns, from row
+``r0`` (``FIRST_ROW``): image row ``i`` is absolute row ``r = r0 + i``. Column ``c``
+lies under element ``c``. For each pixel and each angle, element ``e`` contributes
+when its offset ``d = e - c`` lies in -32 to 31 and inside the aperture of row
+``r``. The contribution is the acquisition sampled at the delay of the numeric
+contract below, interpolated by the phase's 4-tap filter and weighted by the
+stretched window. The pixel is the sum over elements and over the angles not
+dropped, rounded, shifted and saturated to 16 bits.
+
+Image rows are written in raster order. The order in which bursts are issued
+within an ensemble is free, but every pixel of the ensemble is written exactly once.
+
+Memory layout
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Layout
+   * - acquisition ring
+     - 64 slots from ``ACQ_BASE`` (1 MiB aligned), slot ``s`` at
+       ``ACQ_BASE + s * 1 MiB``. Row ``n`` at ``+ n * 256``: four 64-byte beats,
+       channels 32b to 32b+31 in beat b, one 16-bit little-endian sample per
+       channel, sign-extended from 14 bits.
+   * - image
+     - row ``i`` at ``IMAGE_BASE + i * 256`` (4 KiB aligned base), 128 little-endian
+       int16 pixels in column order
+   * - descriptor ring
+     - ``DESC_SIZE`` entries of 512 bytes from ``DESC_BASE`` (4 KiB aligned)
+   * - completion ring
+     - ``CPL_SIZE`` entries of 64 bytes from ``CPL_BASE`` (4 KiB aligned)
+
+In the reduced build a row of the acquisition ring is one beat with channels 0 to 15
+in its low 32 bytes and zero above, rows are 64 bytes apart, and an image row is 32
+bytes (16 pixels). Slots stay 1 MiB apart.
+
+Slots are used in ring order: an acquisition takes the slot after the previous
+acquisition's, and a slot is free again once its ensemble has ended. An
+acquisition that finds its slot still in use is dropped.
+
+Descriptor
+----------
+
+A descriptor is 512 bytes (eight beats) of little-endian 32-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Format
+   * - 0
+     - [5:0]
+     - ``NUM_ANGLES``
+     - 1 to 32
+   * - 1
+     - [15:0]
+     - ``K``, sound-speed scale ``pitch * fs / c``
+     - unsigned Q4.12, nonzero
+   * - 1
+     - [23:16]
+     - ``FNUM``, F-number
+     - unsigned Q4.4, nonzero
+   * - 1
+     - [27:24]
+     - ``OUT_SHIFT``
+     - 0 to 15
+   * - 2
+     - [20:0]
+     - ``T0``, time-zero offset in samples
+     - signed Q12.8, bits [31:21] copies of bit 20
+   * - 3
+     - [11:0]
+     - ``FIRST_ROW``
+     - 0 to 4,095
+   * - 3
+     - [28:16]
+     - ``ROW_COUNT``
+     - multiple of 8, 8 to 4,096, ``FIRST_ROW + ROW_COUNT`` at most 4,096
+   * - 4, 5
+     - [31:0], [7:0]
+     - ``IMAGE_BASE``
+     - byte address, 4 KiB aligned
+   * - 6
+     - [0]
+     - ``IRQ``
+     - set ``IRQ_STATUS.RECORD`` when this ensemble's record is written
+   * - 7
+     - [31:0]
+     - ``USER``
+     - copied into the record
+   * - 16 + 2a
+     - [23:0]
+     - sine of angle ``a``
+     - signed Q2.22, bits [31:24] copies of bit 23
+   * - 17 + 2a
+     - [23:0]
+     - cosine of angle ``a``
+     - signed Q2.22, bits [31:24] copies of bit 23
+   * - 80 to 111
+     - halfword ``j``
+     - window entry ``j`` (0 to 63), at byte ``320 + 2j``
+     - bits [9:0], unsigned
+
+All other bits are reserved and ignored. The engine checks every descriptor it
+applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Outcome when it fails
+   * - ``NUM_ANGLES`` in 1 to 32
+     - engine halts, ``IRQ_STATUS.HALT``, ``STATUS.HALT_CAUSE`` = 1
+   * - ``ROW_COUNT``, ``FIRST_ROW``, ``IMAGE_BASE`` alignment, ``K`` and ``FNUM``
+       nonzero, ``T0`` sign bits, each used angle with ``cos`` >= 0.5 and
+       ``|sin|`` <= 0.5, and the band span below
+     - record with status ``INVALID``; its ``NUM_ANGLES`` acquisitions are taken
+       and freed
+
+Band span. For angle ``a`` let ``TXS_a = 7 C + 127 |S|`` in Q.23 (with ``C`` and
+``S`` as in the numeric contract; ``NUM_DEPTHS - 1`` and ``NUM_CHANNELS - 1`` in
+the reduced build) and ``TX_ROWS = ceil(max_a TXS_a / 2^23)``. The descriptor is
+accepted when ``TX_ROWS + 12 <= 512`` and
+``K <= (500 - TX_ROWS) * FNUM * 32`` (codes as integers). This bounds every band's
+span, from its lowest needed row to the end of the 4-row group holding its highest,
+to 512 rows (``8 K / F`` rows for the receive spread, ``(NUM_DEPTHS - 1) / 2`` for
+the rows, and 8 for rounding, taps and alignment). At ``K`` = 4, ``FNUM`` = 1 and
+20 degrees the bound is 221 rows.
+
+Completion record
+-----------------
+
+One 64-byte record per descriptor, written to ``CPL_BASE + CPL_HEAD * 64`` in
+descriptor order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - ensemble number, counted from 0 after core reset
+   * - 1
+     - [15:0]
+     - descriptor ring index
+   * - 1
+     - [23:16]
+     - epoch (low 8 bits)
+   * - 1
+     - [29:24]
+     - ``NUM_ANGLES``
+   * - 2
+     - [15:0]
+     - sequence number of angle 0
+   * - 2
+     - [19:16]
+     - status
+   * - 3
+     - [31:0]
+     - dropped-angle mask, bit ``a`` for angle ``a``
+   * - 4
+     - [31:0]
+     - output pixels saturated
+   * - 5
+     - [31:0]
+     - core cycles from the ensemble's start to its record
+   * - 6
+     - [31:0]
+     - ``USER`` of the descriptor
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Meaning
+   * - ``OK``
+     - 0
+     - image written, no angle dropped
+   * - ``DROPPED``
+     - 1
+     - image written from the angles not dropped
+   * - ``ALL_DROPPED``
+     - 2
+     - every angle dropped, no image written
+   * - ``RF_READ_ERR``
+     - 3
+     - aborted by an RF read error response
+   * - ``IMG_WRITE_ERR``
+     - 4
+     - aborted by an image write error response; part of the image may be written
+   * - ``CAP_WRITE_ERR``
+     - 5
+     - an acquisition had a write error; aborted before any band
+   * - ``INVALID``
+     - 6
+     - descriptor rejected
+   * - ``EPOCH_END``
+     - 7
+     - its epoch ended before all its acquisitions arrived
+
+A record is written after the last image write response of its ensemble, or, for an
+ensemble that writes no image, once its processing has ended. An ensemble starts
+only when a completion entry is free (``CPL_HEAD`` plus the records reserved by
+running ensembles, minus ``CPL_TAIL``, below ``CPL_SIZE``), so an unread record is
+never overwritten. After the record's write response ``CPL_HEAD`` advances and,
+when the descriptor asks, ``IRQ_STATUS.RECORD`` is set.
+
+Registers
+---------
+
+The register file is a 4 KiB APB4 region. Every access completes with ``o_pready``
+in the cycle after the setup phase (one wait state is never inserted). An access to
+an address not listed returns ``o_pslverr`` and reads 0; a write to a read-only
+register is ignored without error. Reserved bits read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0xCBF0_0100
+     - block identifier and version
+   * - 0x004
+     - ``PARAM``
+     - RO
+     - build
+     - [7:0] ``NUM_CHANNELS``, [15:8] ``NUM_DEPTHS``, [23:16] slots, [31:24] angles
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE`` descriptor engine; [1] ``ARM`` (write 1, reads 0);
+       [2] ``DISARM`` (write 1, reads 0); [3] ``RESUME`` (write 1, clears a halt)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``ARMED``; [1] ``ARMING`` (set sent, not yet in effect); [2] ``HALTED``;
+       [5:3] ``HALT_CAUSE`` (1 bad count, 2 descriptor read error); [6] ``BUSY``
+       (an ensemble is running); [15:8] epoch
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``RECORD``; [1] ``HALT``; [2] ``DROP``; [3] ``DISCARD``; [4] ``ERROR``
+       (an ensemble ended with status 3 to 7)
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - enables of the bits of ``IRQ_STATUS``
+   * - 0x018
+     - ``ACQ_LENGTH``
+     - RW
+     - 2560
+     - [12:0] samples per acquisition, 1 to 4,096 (0 reads back as written and is
+       taken as 4,096)
+   * - 0x020, 0x024
+     - ``ACQ_BASE``
+     - RW
+     - 0
+     - acquisition ring base, low word [31:20] and high word [7:0]
+   * - 0x028, 0x02C
+     - ``DESC_BASE``
+     - RW
+     - 0
+     - descriptor ring base, [31:12] and [7:0]
+   * - 0x030
+     - ``DESC_SIZE``
+     - RW
+     - 0
+     - [15:0] entries
+   * - 0x034
+     - ``DESC_HEAD``
+     - RO
+     - 0
+     - [15:0] next descriptor the engine will read
+   * - 0x038
+     - ``DESC_TAIL``
+     - RW
+     - 0
+     - [15:0] one past the last descriptor written by software
+   * - 0x040, 0x044
+     - ``CPL_BASE``
+     - RW
+     - 0
+     - completion ring base, [31:12] and [7:0]
+   * - 0x048
+     - ``CPL_SIZE``
+     - RW
+     - 0
+     - [15:0] entries
+   * - 0x04C
+     - ``CPL_HEAD``
+     - RO
+     - 0
+     - [15:0] next record the block will write
+   * - 0x050
+     - ``CPL_TAIL``
+     - RW
+     - 0
+     - [15:0] next record software will read
+   * - 0x060
+     - ``CNT_CAPTURED``
+     - RO
+     - 0
+     - acquisitions written to the ring
+   * - 0x064
+     - ``CNT_DROP_RING``
+     - RO
+     - 0
+     - acquisitions dropped for want of a slot
+   * - 0x068
+     - ``CNT_DROP_FIFO``
+     - RO
+     - 0
+     - acquisitions dropped at FIFO overflow
+   * - 0x06C
+     - ``CNT_WRITE_ERR``
+     - RO
+     - 0
+     - acquisitions with a write error
+   * - 0x070
+     - ``CNT_DISCARDED``
+     - RO
+     - 0
+     - acquisitions freed at an epoch end with no ensemble
+   * - 0x074
+     - ``CNT_IGNORED_FRAMES``
+     - RO
+     - 0
+     - valid frames outside any acquisition
+   * - 0x078
+     - ``CNT_CAPTURE_SAT``
+     - RO
+     - 0
+     - samples saturated by capture
+   * - 0x07C
+     - ``CNT_OUT_SAT``
+     - RO
+     - 0
+     - output pixels saturated
+   * - 0x080
+     - ``CNT_ENSEMBLES``
+     - RO
+     - 0
+     - records written
+   * - 0x084
+     - ``CNT_ABORTED``
+     - RO
+     - 0
+     - records with status 3 to 7
+   * - 0x090
+     - ``PERF_CYCLES``
+     - RO
+     - 0
+     - core cycles while ``CTRL.ENABLE``
+   * - 0x094
+     - ``PERF_BUSY``
+     - RO
+     - 0
+     - cycles in which a band was in the array
+   * - 0x098
+     - ``PERF_STARVED``
+     - RO
+     - 0
+     - idle cycles waiting for an acquisition still arriving
+   * - 0x09C
+     - ``PERF_ANGLES``
+     - RO
+     - 0
+     - angles beamformed
+   * - 0x0A0
+     - ``PERF_STALL_ROWS``
+     - RO
+     - 0
+     - idle cycles waiting for RF rows
+   * - 0x0A4
+     - ``PERF_STALL_OUT``
+     - RO
+     - 0
+     - idle cycles waiting for an output band buffer
+   * - 0x100 + 4c
+     - ``OFFSET[c]``
+     - RW
+     - 0
+     - [13:0] offset of channel ``c``, two's complement
+   * - 0x300 + 4w
+     - ``MASK[w]``
+     - RW
+     - 0
+     - bit ``b`` masks channel ``32w + b`` (w = 0 to 3)
+   * - 0x310, 0x314, 0x318
+     - ``EQ_COEF0..2``
+     - RW
+     - 1024, 0, 0
+     - [11:0] equalizer ``c0``, ``c1``, ``c2``, signed Q1.10
+   * - 0x400 + 16p + 4j
+     - ``INTERP_COEF[p][j]``
+     - RW
+     - 0
+     - [11:0] tap ``j`` (row ``n - 1 + j``) of phase ``p``, signed Q1.10
+
+Counters are 32 bits and wrap. A read returns the value before any increment in the
+same cycle. ``ACQ_LENGTH``, ``OFFSET``, ``MASK``, ``EQ_COEF`` and ``INTERP_COEF`` are
+shadowed: a write changes only the register and takes effect at the next
+``CTRL.ARM``. The ring bases and sizes must be written only while ``CTRL.ENABLE`` is
+0 and capture is disarmed. In the reduced build ``OFFSET`` has 16 entries and
+``MASK`` one word.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - a write of 1 to an ``IRQ_STATUS`` bit in the cycle the block sets it
+     - the bit stays set
+   * - ``CTRL.ARM`` while ``STATUS.ARMING``
+     - ignored
+   * - ``CTRL.ARM`` and ``CTRL.DISARM`` in one write
+     - ``DISARM`` is ignored, the write arms
+   * - ``DESC_TAIL`` written while the engine reads the descriptor at the old tail
+     - the engine reads a descriptor only below the tail it has sampled, so the
+       order is free and no partial descriptor is used
+   * - an image burst and a completion record on the image write channel
+     - arbitrated per burst, order free; a record never precedes the last image
+       write response of its own ensemble
+   * - capture writes and RF reads on the RF port
+     - independent; a slot is read only after all its write responses returned
+   * - a read response or write response with nothing outstanding
+     - dropped (an assertion fires in simulation)
+
+Numeric contract
+----------------
+
+Every width, rounding and saturation point of the datapath is fixed here, so a
+reference model can be bit-exact. Shifts ``>>>`` are arithmetic (floor), ``>>`` on
+non-negative values. Delays are in samples; one sample is one row.
+
+Per ensemble, from the descriptor codes (``k`` = ``K``, ``F`` = ``FNUM``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Definition
+     - Format
+   * - ``FK``
+     - ``4 * F * k``
+     - unsigned Q10.16
+   * - ``THR[m]``, m = 0..32
+     - ``min(ceil(m * FK / 2^16), 4096)``
+     - integer row
+   * - ``DSQ[m]``, m = 0..32
+     - ``((m * k)^2 + 2^7) >> 8``
+     - unsigned Q.16
+   * - ``RECIP[m]``, m = 0..32
+     - ``floor(2^21 / (2m + 1))``, a constant table
+     - unsigned Q.16
+
+Per angle, from the sine and cosine codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Definition
+     - Format
+   * - ``C``
+     - the cosine code, read as ``cos / 2``
+     - Q.23
+   * - ``S``
+     - ``(k * sin + 2^10) >>> 11``
+     - signed Q.23
+   * - ``c_ref``
+     - 0 when the sine code is non-negative, else 127
+     - column
+
+Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
+``d = e - c`` in -32 to 31:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Definition
+     - Format
+   * - transmit
+     - ``tx = r * C + (c - c_ref) * S``, exact
+     - signed 36 bits, Q.23
+   * - transmit, rounded
+     - ``tx8 = (tx + 2^14) >>> 15``
+     - Q.8
+   * - receive operand
+     - ``X = (r^2 << 14) + DSQ[|d|]``
+     - unsigned Q.16, 40 bits
+   * - receive
+     - ``rx8 = (isqrt(4 X) + 1) >> 1``, the square root rounded half up
+     - unsigned Q12.8, 20 bits
+   * - total
+     - ``t16 = (tx8 - T0 + 8 + rx8) >>> 4``
+     - signed Q.4, 19 bits
+   * - address and phase
+     - ``n = t16 >>> 4``, ``phase = t16 & 15``
+     - signed row, 4 bits
+   * - half-width
+     - ``M = `` number of ``m`` in 1..32 with ``THR[m] <= r``
+     - 0 to 32
+   * - window index
+     - ``idx = ((2 (d + M) + 1) * RECIP[M]) >> 16``
+     - 0 to 63
+   * - weight
+     - ``w = window[idx]`` when ``|d| <= M``, else 0
+     - unsigned 10 bits
+   * - taps
+     - ``s_j`` = sample of row ``n - 1 + j`` (j = 0..3), or 0 when that row is
+       outside ``[0, L)``
+     - signed 14 bits
+   * - products
+     - ``q_j = (s_j * h[phase][j] + 2^5) >>> 6``
+     - signed 20 bits, Q.4
+   * - interpolated sample
+     - ``y = (q_0 + q_1 + q_2 + q_3 + 2^3) >>> 4``
+     - signed 18 bits
+   * - contribution
+     - ``a = (y * w + 2^8) >>> 9``
+     - signed 18 bits
+   * - column sum
+     - ``A = sum of a`` over the elements of the pixel
+     - signed 24 bits
+   * - compound sum
+     - ``P = sum of A`` over the angles not dropped
+     - signed 32 bits
+   * - output
+     - ``sat16((P + R) >>> OUT_SHIFT)``, ``R = 2^(OUT_SHIFT - 1)`` or 0 when the
+       shift is 0; each saturated pixel counted
+     - signed 16 bits
+
+``L`` is the length recorded with the angle's acquisition. The checks on the
+descriptor keep every intermediate inside its format: ``tx`` stays below 3,064
+samples, ``|T0|`` below 4,096, and the column and compound sums cannot overflow
+(64 contributions of at most 2^17, 32 angles). Row 0 has ``M`` = 0, so only the
+element under the column contributes (a one-element aperture). A delay before time
+zero or past the acquisition reads zero taps and contributes nothing. Masked
+channels read zero from capture on.
+
+Errors and aborts
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - RF read error response
+     - the ensemble whose read it was is aborted (``RF_READ_ERR``)
+   * - image write error response
+     - the ensemble whose burst it was is aborted (``IMG_WRITE_ERR``)
+   * - capture write error response
+     - the slot is marked; its ensemble is aborted when it is due to start
+       (``CAP_WRITE_ERR``)
+   * - descriptor read error response
+     - engine halts, ``IRQ_STATUS.HALT``, ``STATUS.HALT_CAUSE`` = 2; capture runs on
+   * - record write error response
+     - engine halts as above
+   * - invalid descriptor
+     - see Descriptor
+
+An aborted ensemble issues no further reads or bands. Its outstanding read and
+write responses are awaited and discarded, its bands in flight produce no image
+writes, its slots are freed and its record carries the cause. Other ensembles,
+including the one being prefetched or drained beside it, are untouched. When every
+response arrives within 1 µs, the aborted ensemble's record is written, and the next
+ensemble (if its acquisitions are ready) issues its first band, within 2,048 core
+cycles of the error response. A halted engine starts nothing new until
+``CTRL.RESUME``, and the descriptor that caused the halt is skipped (``DESC_HEAD``
+moves past it).
+
+Resets
+------
+
+A core reset alone clears every core register, ring pointer and counter, loses the
+ring contents and any ensemble in progress (no record is written for it), and
+disarms capture. The interconnect and the memory must be reset with it. The frame
+domain sees the core reset through its synchronizer, discards rows until the next
+arming, and holds its FIFO side in reset until both sides are out of reset.
+
+A frame-domain reset alone aborts the acquisition in progress (its slot is marked
+dropped once its writes have completed) and disarms capture, because starts that
+arrive during the reset cannot be counted. The epoch ends with the starts seen
+before the reset, so an ensemble that still needed acquisitions ends with
+``EPOCH_END``. Software re-arms capture with the transmit sequence at angle 0. The
+capture settings are sent again with the arming.
+
+The FIFO's pointers and their synchronizers on both sides are held at zero until
+both domains are out of reset and a handshake across the FIFO completes, so a
+pointer seen across the crossing never jumps. No port accepts a transfer while the
+logic behind it is in reset: the APB port drives ``o_pready`` low and the AXI ports
+drive every ``VALID`` and ``READY`` low while ``i_rst_n`` is low, and frames are
+ignored while ``i_frame_rst_n`` is low.
+
+Performance
+-----------
+
+The array forms 16 pixels per core cycle, so one angle of a 2,560-row image takes
+20,480 busy cycles. Bands are issued back to back across tile, angle and ensemble
+boundaries whenever the rows they need have landed. An angle change stalls only when
+the dependent ranges of the last band of one segment and the first band of the next
+add up to more than about 496 rows (above ``K`` = 4 at 20 degrees), for the excess
+rows plus the read latency. Alternating large and small angles in the descriptor
+shortens such stalls.
