@@ -191,8 +191,9 @@ is set. Descriptors from the recorded tail on belong to the following epoch. The
 interpolation coefficients applied to an ensemble are those of the epoch that
 captured its acquisitions, so they always match the equalizer that filtered them.
 
-Example: descriptor A has 8 angles, software stops capture after 12 acquisitions,
-queues B and C (8 angles each), and re-arms. A takes numbers 0 to 7. B takes 8 to
+Example: descriptor A has 8 angles and the transmit sequence stops after 12
+acquisitions. Software queues B and C (8 angles each) and then re-arms, which ends
+the epoch with ``T`` = 12. A takes numbers 0 to 7. B takes 8 to
 11, finds the epoch ended at 12, and is aborted with ``EPOCH_END``. C takes numbers
 0 to 7 of the new epoch.
 
@@ -275,9 +276,12 @@ In the reduced build a row of the acquisition ring is one beat with channels 0 t
 in its low 32 bytes and zero above, rows are 64 bytes apart, and an image row is 32
 bytes (16 pixels). Slots stay 1 MiB apart.
 
-Slots are used in ring order: an acquisition takes the slot after the previous
-acquisition's, and a slot is free again once its ensemble has ended. An
-acquisition that finds its slot still in use is dropped.
+Slots are used in ring order. Every start seen while armed moves the slot pointer on
+by one, whether its acquisition is captured or dropped, so the slot of a sequence
+number follows from the slot of the epoch's first one. A slot is free again once its
+ensemble has ended, and an acquisition that finds its slot still in use is dropped.
+For example, with every slot full, acquisition 64 is dropped at slot 0 and
+acquisition 65 tries slot 1.
 
 Descriptor
 ----------
@@ -446,9 +450,13 @@ descriptor order.
 
 A record is written after the last image write response of its ensemble, or, for an
 ensemble that writes no image, once its processing has ended. An ensemble starts
-only when a completion entry is free (``CPL_HEAD`` plus the records reserved by
-running ensembles, minus ``CPL_TAIL``, below ``CPL_SIZE``), so an unread record is
-never overwritten. After the record's write response ``CPL_HEAD`` advances and,
+only when a completion entry is free, so an unread record is never overwritten. The
+ring holds at most ``CPL_SIZE - 1`` unread records: counting the records reserved by
+running ensembles, an ensemble starts only while
+``(CPL_HEAD + reserved - CPL_TAIL) mod CPL_SIZE < CPL_SIZE - 1``. ``CPL_SIZE`` must
+therefore be at least 2, and the same rule applies to the descriptor ring, which is
+empty when ``DESC_HEAD`` equals ``DESC_TAIL``. A ring index at or above its ring
+size counts as an empty descriptor ring or a full completion ring. After the record's write response ``CPL_HEAD`` advances and,
 when the descriptor asks, ``IRQ_STATUS.RECORD`` is set.
 
 Registers
@@ -791,6 +799,11 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
        shift is 0; each saturated pixel counted
      - signed 16 bits
 
+In the reduced build the aperture is ``NUM_CHANNELS / 2`` = 8 elements: offsets run
+from -4 to 3, ``THR``, ``DSQ`` and the half-width count use ``m`` = 1 to 4, ``c_ref``
+is 15 for a negative sine, and every other step is unchanged (the window still has
+64 entries and ``RECIP`` is the same table).
+
 ``L`` is the length recorded with the angle's acquisition. The checks on the
 descriptor keep every intermediate inside its format: ``tx`` stays below 3,064
 samples, ``|T0|`` below 4,096, and the column and compound sums cannot overflow
@@ -798,6 +811,46 @@ samples, ``|T0|`` below 4,096, and the column and compound sums cannot overflow
 element under the column contributes (a one-element aperture). A delay before time
 zero or past the acquisition reads zero taps and contributes nothing. Masked
 channels read zero from capture on.
+
+Settled cases
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - epoch numbering
+     - ``STATUS`` shows epoch 0 after core reset, the first arming makes epoch 1, and
+       a record carries the epoch of its ensemble's acquisitions
+   * - ``CTRL.DISARM`` or re-arming in mid-acquisition
+     - the acquisition ends at the last frame received and is kept
+   * - ``CTRL.DISARM`` while arming
+     - ends an empty epoch (``T`` = 0)
+   * - valid frames while disarmed or arming, starts included
+     - counted in ``CNT_IGNORED_FRAMES``
+   * - ``ACQ_LENGTH`` of 0 or above 4,096
+     - taken as 4,096
+   * - several causes in one ensemble
+     - the record status is the first that applies in the order ``INVALID``,
+       ``EPOCH_END``, ``CAP_WRITE_ERR``, ``ALL_DROPPED``, ``RF_READ_ERR``,
+       ``IMG_WRITE_ERR``, ``DROPPED``, ``OK``
+   * - dropped-angle mask
+     - a bit is set for each lost acquisition numbered below ``T``; an angle with a
+       write error is not marked dropped
+   * - ensemble numbers
+     - every descriptor with a valid count takes one, invalid ones included; a
+       descriptor that halts the engine takes none and writes no record
+   * - record write error
+     - the engine halts with ``HALT_CAUSE`` = 2 and ``CPL_HEAD`` stays;
+       ``CNT_ENSEMBLES`` is not counted for that record
+   * - ``CNT_DISCARDED``
+     - counts only acquisitions that hold a slot; ``IRQ_STATUS.DISCARD`` is set when
+       at least one is counted
+   * - ``CNT_CAPTURED``
+     - acquisitions written to the ring without error
+   * - record words 7 to 15
+     - written as 0
 
 Errors and aborts
 -----------------

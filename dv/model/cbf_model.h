@@ -1,0 +1,91 @@
+// Colonia-BF reference model: numeric contract, beamforming and capture
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace cbf {
+
+constexpr int kMaxChannels = 128;
+constexpr int kMaxAngles = 32;
+constexpr int kHalfAperture = 32;
+constexpr int kWindowTaps = 64;
+constexpr int kNumPhases = 16;
+constexpr int kNumTaps = 4;
+constexpr int kMaxSamples = 4096;
+
+struct EnsembleParams {
+  int num_angles;
+  int32_t sin_code[32], cos_code[32];
+  uint32_t k;
+  uint32_t fnum;
+  int32_t t0;
+  int first_row, row_count, out_shift;
+  uint64_t image_base;
+  uint16_t window[64];
+  int16_t coef[16][4];
+};
+
+struct Derived {
+  uint32_t thr[33];
+  uint64_t dsq[33];
+  int64_t C[32], S[32];
+  int cref[32];
+  int fk;
+  int half;  // half aperture: offsets -half .. half-1, M counts m = 1 .. half
+};
+
+// Floor shift and sign extension used throughout the contract
+static_assert((int64_t(-5) >> 1) == -3, "signed right shift must be arithmetic");
+inline int64_t asr(int64_t value, int shift) { return value >> shift; }
+inline int64_t sign_extend(uint64_t value, int bits) {
+  uint64_t field = value & ((uint64_t(1) << bits) - 1);
+  uint64_t sign = uint64_t(1) << (bits - 1);
+  return int64_t(field ^ sign) - int64_t(sign);
+}
+
+uint32_t recip(int m);
+Derived derive(const EnsembleParams& p, int num_channels);
+int64_t tx_q23(const Derived& d, int angle, int c, int r);
+int32_t tx8(int64_t tx);
+uint64_t isqrt(uint64_t v);
+uint32_t rx8(const Derived& d, int r, int abs_d);
+int half_width(const Derived& d, int r);
+int window_index(int d, int M);
+uint32_t weight(const EnsembleParams& p, const Derived& d, int off, int r);
+int32_t base8(int32_t tx8, int32_t t0);
+int32_t t16(int32_t base, uint32_t rx8);
+int32_t interp(const int32_t s[4], const int16_t h[4]);
+int32_t contrib(int32_t y, uint32_t w);
+int16_t out_pixel(int64_t P, int shift, bool* saturated);
+
+struct Acquisition {
+  int length;
+  int num_channels;
+  std::vector<int16_t> samples;  // [row * num_channels + ch]
+};
+
+// Sample of row n on one channel, zero outside [0, L)
+int32_t tap_sample(const Acquisition& acq, int ch, int64_t n);
+
+int32_t column_sum(const EnsembleParams& p, const Derived& d, int angle, const Acquisition& acq,
+                   int c, int r, int num_channels);
+
+std::vector<int16_t> beamform(const EnsembleParams& p, const std::vector<const Acquisition*>& acqs,
+                              int num_channels, uint32_t* saturated);
+
+struct CaptureSet {
+  int16_t offset[128];
+  bool mask[128];
+  int16_t eq[3];
+  int length;
+};
+
+Acquisition capture(const CaptureSet& s, const std::vector<int16_t>& raw, int rows, int num_channels,
+                    uint32_t* saturated);
+
+// Band span check of the descriptor (TX_ROWS and the acceptance rule)
+int tx_rows(const EnsembleParams& p, const Derived& d, int num_channels);
+bool band_span_ok(const EnsembleParams& p, int num_channels);
+
+}  // namespace cbf

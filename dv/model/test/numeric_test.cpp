@@ -1,0 +1,547 @@
+// Hand-worked cases of the numeric contract
+
+#include <cstdint>
+#include <vector>
+
+#include "cbf_model.h"
+#include "check.h"
+
+using namespace cbf;
+
+namespace {
+
+// One straight-ahead angle, k = 1.0, F = 1.0, flat window, nearest-row filter
+EnsembleParams plain_params() {
+  EnsembleParams p{};
+  p.num_angles = 1;
+  p.sin_code[0] = 0;
+  p.cos_code[0] = 1 << 22;
+  p.k = 4096;
+  p.fnum = 16;
+  p.t0 = 0;
+  p.first_row = 0;
+  p.row_count = 8;
+  p.out_shift = 0;
+  for (auto& w : p.window) w = 512;
+  for (auto& phase : p.coef) {
+    phase[0] = 0;
+    phase[1] = 1024;
+    phase[2] = 0;
+    phase[3] = 0;
+  }
+  return p;
+}
+
+void test_tables() {
+  EnsembleParams p = plain_params();
+  Derived d = derive(p, 128);
+
+  // FK = 4 * 16 * 4096 = 4.0 in Q.16, so THR[m] = 4m
+  CHECK_EQ(d.fk, 262144);
+  CHECK_EQ(d.thr[0], 0);
+  CHECK_EQ(d.thr[1], 4);
+  CHECK_EQ(d.thr[32], 128);
+  CHECK_EQ(d.dsq[1], 65536);
+  CHECK_EQ(d.dsq[32], 1024 * 65536);
+
+  // ceil rounds a fraction up: FK = 4 * 16 * 4097 = 262208
+  p.k = 4097;
+  d = derive(p, 128);
+  CHECK_EQ(d.thr[1], 5);
+
+  // THR clipped at 4096: FK = 4 * 255 * 65535 = 66845700
+  p.k = 65535;
+  p.fnum = 255;
+  d = derive(p, 128);
+  CHECK_EQ(d.thr[1], 1020);
+  CHECK_EQ(d.thr[4], 4080);
+  CHECK_EQ(d.thr[5], 4096);
+  CHECK_EQ(half_width(d, 4079), 3);
+  CHECK_EQ(half_width(d, 4095), 4);
+
+  // DSQ rounding: k = 28 gives (784 + 128) >> 8 = 3
+  p.k = 28;
+  d = derive(p, 128);
+  CHECK_EQ(d.dsq[1], 3);
+
+  CHECK_EQ(recip(0), 2097152u);
+  CHECK_EQ(recip(1), 699050u);
+  CHECK_EQ(recip(32), 32263u);
+}
+
+void test_half_width() {
+  Derived d = derive(plain_params(), 128);
+  CHECK_EQ(half_width(d, 0), 0);
+  CHECK_EQ(half_width(d, 3), 0);
+  CHECK_EQ(half_width(d, 4), 1);
+  CHECK_EQ(half_width(d, 7), 1);
+  CHECK_EQ(half_width(d, 8), 2);
+  CHECK_EQ(half_width(d, 127), 31);
+  CHECK_EQ(half_width(d, 128), 32);
+  CHECK_EQ(half_width(d, 4095), 32);
+}
+
+void test_isqrt() {
+  CHECK_EQ(isqrt(0), 0);
+  CHECK_EQ(isqrt(1), 1);
+  CHECK_EQ(isqrt(3), 1);
+  CHECK_EQ(isqrt(4), 2);
+  CHECK_EQ(isqrt(uint64_t(1) << 62), uint64_t(1) << 31);
+  uint64_t big = 0xFFFFFFFFull;
+  CHECK_EQ(isqrt(big * big), big);
+  CHECK_EQ(isqrt(big * big - 1), big - 1);
+  CHECK_EQ(isqrt(~uint64_t(0)), big);
+}
+
+void test_receive() {
+  EnsembleParams p = plain_params();
+  Derived d = derive(p, 128);
+
+  // r = 100 on axis: half the round trip, 50 samples
+  CHECK_EQ(rx8(d, 100, 0), 50 * 256);
+  // one element at k = 1 and r = 0: one sample
+  CHECK_EQ(rx8(d, 0, 1), 256);
+  // 3-4-5 triangle: r/2 = 3, d k = 4
+  CHECK_EQ(rx8(d, 6, 4), 5 * 256);
+  // r = 1: sqrt(1/4) = 0.5
+  CHECK_EQ(rx8(d, 1, 0), 128);
+
+  // rounding half up: X = 3, isqrt(12) = 3, (3 + 1) >> 1 = 2
+  p.k = 28;
+  d = derive(p, 128);
+  CHECK_EQ(rx8(d, 0, 1), 2);
+  // X = 4, isqrt(16) = 4, (4 + 1) >> 1 = 2
+  p.k = 30;
+  d = derive(p, 128);
+  CHECK_EQ(d.dsq[1], 4);
+  CHECK_EQ(rx8(d, 0, 1), 2);
+
+  // the widest operand still fits 20 bits
+  p.k = 65535;
+  d = derive(p, 128);
+  CHECK(rx8(d, 4095, 32) < (1u << 20));
+}
+
+void test_window() {
+  CHECK_EQ(window_index(0, 0), 32);
+  CHECK_EQ(window_index(-1, 1), 10);
+  CHECK_EQ(window_index(0, 1), 31);
+  CHECK_EQ(window_index(1, 1), 53);
+  CHECK_EQ(window_index(-32, 32), 0);
+  CHECK_EQ(window_index(0, 32), 31);
+  CHECK_EQ(window_index(31, 32), 62);
+  CHECK_EQ(window_index(32, 32), 63);
+
+  EnsembleParams p = plain_params();
+  for (int j = 0; j < 64; j++) p.window[j] = uint16_t(100 + j);
+  p.window[32] = 0xFC00 | 5;
+  Derived d = derive(p, 128);
+  CHECK_EQ(weight(p, d, 0, 0), 5);
+  CHECK_EQ(weight(p, d, 1, 0), 0);
+  CHECK_EQ(weight(p, d, -1, 0), 0);
+  CHECK_EQ(weight(p, d, 0, 4), 131);
+  CHECK_EQ(weight(p, d, 1, 4), 153);
+  CHECK_EQ(weight(p, d, -1, 4), 110);
+  CHECK_EQ(weight(p, d, 2, 4), 0);
+  CHECK_EQ(weight(p, d, -2, 4), 0);
+}
+
+void test_transmit() {
+  EnsembleParams p = plain_params();
+  Derived d = derive(p, 128);
+  CHECK_EQ(d.C[0], 1 << 22);
+  CHECK_EQ(d.S[0], 0);
+  CHECK_EQ(d.cref[0], 0);
+  CHECK_EQ(tx_q23(d, 0, 5, 100), 100ll << 22);
+  CHECK_EQ(tx8(tx_q23(d, 0, 5, 100)), 12800);
+
+  CHECK_EQ(tx8(16384), 1);
+  CHECK_EQ(tx8(16383), 0);
+  CHECK_EQ(tx8(-16384), 0);
+  CHECK_EQ(tx8(-16385), -1);
+
+  // S = (k sin + 2^10) >>> 11
+  p.sin_code[0] = 1;
+  p.k = 1024;
+  CHECK_EQ(derive(p, 128).S[0], 1);
+  p.k = 1023;
+  CHECK_EQ(derive(p, 128).S[0], 0);
+  p.sin_code[0] = -1;
+  p.k = 1024;
+  CHECK_EQ(derive(p, 128).S[0], 0);
+  CHECK_EQ(derive(p, 128).cref[0], 127);
+  p.k = 1025;
+  CHECK_EQ(derive(p, 128).S[0], -1);
+
+  // sine -0.25 at k = 1: S = -0.25 in Q.23, reference at the far column
+  p.sin_code[0] = -(1 << 20);
+  p.k = 4096;
+  d = derive(p, 128);
+  CHECK_EQ(d.S[0], -(1 << 21));
+  CHECK_EQ(d.cref[0], 127);
+  CHECK_EQ(tx8(tx_q23(d, 0, 0, 0)), 127 * 64);
+  CHECK_EQ(tx8(tx_q23(d, 0, 127, 0)), 0);
+  CHECK_EQ(derive(p, 16).cref[0], 15);
+
+  // a 24-bit code with bit 23 set is negative
+  p.sin_code[0] = 0x00F00000;
+  d = derive(p, 128);
+  CHECK_EQ(d.S[0], -(1 << 21));
+  CHECK_EQ(d.cref[0], 127);
+}
+
+void test_total() {
+  CHECK_EQ(base8(100, 50), 58);
+  CHECK_EQ(base8(0, -256), 264);
+
+  // tx8 = rx8 = 50 samples, T0 = 0: row 100, phase 0
+  int32_t t = t16(base8(12800, 0), 12800);
+  CHECK_EQ(t, 1600);
+  CHECK_EQ(t >> 4, 100);
+  CHECK_EQ(t & 15, 0);
+
+  // +8 rounds to the nearest sixteenth: 23 / 256 -> 1 / 16
+  CHECK_EQ(t16(base8(15, 0), 0), 1);
+  CHECK_EQ(t16(base8(7, 0), 0), 0);
+
+  // before time zero: floor, row -1 phase 15
+  CHECK_EQ(t16(-8, 0), -1);
+  CHECK_EQ(asr(-1, 4), -1);
+  CHECK_EQ(-1 & 15, 15);
+}
+
+void test_interp() {
+  int16_t pass[4] = {0, 1024, 0, 0};
+  int32_t s[4] = {7, 100, 9, 11};
+  CHECK_EQ(interp(s, pass), 100);
+  s[1] = -3;
+  CHECK_EQ(interp(s, pass), -3);
+  s[1] = -1;
+  CHECK_EQ(interp(s, pass), -1);
+
+  // halfway between 1 and 2 rounds up to 2
+  int16_t half[4] = {0, 512, 512, 0};
+  int32_t ramp[4] = {0, 1, 2, 0};
+  CHECK_EQ(interp(ramp, half), 2);
+
+  // q0 = -79.5 -> -80, y = -4.5 -> -5
+  int16_t negative[4] = {-1024, 0, 0, 0};
+  int32_t five[4] = {5, 0, 0, 0};
+  CHECK_EQ(interp(five, negative), -5);
+
+  // each product 1.5 in Q.4 rounds to 2, the sum 8 / 16 rounds to 1
+  int16_t three_halves[4] = {96, 96, 96, 96};
+  int32_t ones[4] = {1, 1, 1, 1};
+  CHECK_EQ(interp(ones, three_halves), 1);
+
+  // largest positive case stays in 18 bits
+  int16_t max_h[4] = {2047, 2047, 2047, 2047};
+  int32_t max_s[4] = {8191, 8191, 8191, 8191};
+  CHECK_EQ(interp(max_s, max_h), 65496);
+}
+
+void test_contrib_and_output() {
+  CHECK_EQ(contrib(100, 512), 100);
+  CHECK_EQ(contrib(1, 256), 1);
+  CHECK_EQ(contrib(-1, 256), 0);
+  CHECK_EQ(contrib(-1, 257), -1);
+  CHECK_EQ(contrib(65496, 1023), 130864);
+  CHECK_EQ(contrib(100, 0), 0);
+
+  bool sat = true;
+  CHECK_EQ(out_pixel(5, 1, &sat), 3);
+  CHECK(!sat);
+  CHECK_EQ(out_pixel(-5, 1, &sat), -2);
+  CHECK_EQ(out_pixel(-6, 2, &sat), -1);
+  CHECK_EQ(out_pixel(32767, 0, &sat), 32767);
+  CHECK(!sat);
+  CHECK_EQ(out_pixel(32768, 0, &sat), 32767);
+  CHECK(sat);
+  CHECK_EQ(out_pixel(-32768, 0, &sat), -32768);
+  CHECK(!sat);
+  CHECK_EQ(out_pixel(-32769, 0, &sat), -32768);
+  CHECK(sat);
+  CHECK_EQ(out_pixel(65533, 1, &sat), 32767);
+  CHECK(!sat);
+  CHECK_EQ(out_pixel(65535, 1, &sat), 32767);
+  CHECK(sat);
+  CHECK_EQ(out_pixel(-65537, 1, &sat), -32768);
+  CHECK(!sat);
+  CHECK_EQ(out_pixel(-65538, 1, &sat), -32768);
+  CHECK(sat);
+  CHECK_EQ(out_pixel(2147483647ll, 15, &sat), 32767);
+  CHECK(sat);
+  CHECK_EQ(out_pixel(-2147483648ll, 15, &sat), -32768);
+  CHECK(sat);
+  CHECK_EQ(out_pixel(16384, 15, &sat), 1);
+  CHECK_EQ(out_pixel(16383, 15, &sat), 0);
+}
+
+// Channel 10 holds 1000 in rows 0..3 and L = 4
+Acquisition short_acquisition() {
+  Acquisition acq{4, 128, std::vector<int16_t>(8 * 128, 0)};
+  for (int n = 0; n < 8; n++) acq.samples[n * 128 + 10] = 1000;
+  return acq;
+}
+
+void test_taps() {
+  EnsembleParams p = plain_params();
+  Acquisition acq = short_acquisition();
+
+  // r = 2: M = 0, tx8 = rx8 = 256; T0 = -248 lands on row 3, T0 = -504 on row 4 = L
+  p.t0 = -248;
+  Derived d = derive(p, 128);
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
+  p.t0 = -504;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
+
+  // the same delay read through tap 0 (row n - 1 = 3)
+  for (auto& phase : p.coef) {
+    phase[0] = 1024;
+    phase[1] = 0;
+  }
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
+
+  // T0 = 520 puts row 0 phase 0 at the pixel: tap 0 reads row -1
+  p.t0 = 520;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
+  for (auto& phase : p.coef) {
+    phase[0] = 0;
+    phase[1] = 1024;
+  }
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
+
+  // only the element under the column at M = 0
+  CHECK_EQ(column_sum(p, d, 0, acq, 11, 2, 128), 0);
+  CHECK_EQ(column_sum(p, d, 0, acq, 9, 2, 128), 0);
+
+  CHECK_EQ(tap_sample(acq, 10, -1), 0);
+  CHECK_EQ(tap_sample(acq, 10, 3), 1000);
+  CHECK_EQ(tap_sample(acq, 10, 4), 0);
+}
+
+// Every sample 1000, rows 128..135 at M = 32: each element adds 1000
+void test_beamform_flat() {
+  EnsembleParams p = plain_params();
+  p.first_row = 128;
+  p.row_count = 8;
+  p.out_shift = 4;
+  Acquisition acq{4096, 128, std::vector<int16_t>(4096 * 128, 1000)};
+  uint32_t sat = 99;
+  std::vector<int16_t> image = beamform(p, {&acq}, 128, &sat);
+  CHECK_EQ(image.size(), 8 * 128);
+  CHECK_EQ(sat, 0);
+  CHECK_EQ(image[0], 2000);           // 32 elements
+  CHECK_EQ(image[64], 4000);          // 64 elements
+  CHECK_EQ(image[100], 3750);         // 60 elements, 60008 >> 4
+  CHECK_EQ(image[127], 2063);         // 33 elements, 33008 >> 4
+  CHECK_EQ(image[7 * 128 + 64], 4000);
+
+  // a dropped angle adds nothing, two live angles add twice
+  p.num_angles = 2;
+  p.sin_code[1] = 0;
+  p.cos_code[1] = 1 << 22;
+  image = beamform(p, {&acq, nullptr}, 128, &sat);
+  CHECK_EQ(image[64], 4000);
+  image = beamform(p, {&acq, &acq}, 128, &sat);
+  CHECK_EQ(image[0], 4000);
+  CHECK_EQ(image[64], 8000);
+
+  // no shift: every column with 33 or more elements saturates
+  p.num_angles = 1;
+  p.out_shift = 0;
+  image = beamform(p, {&acq}, 128, &sat);
+  CHECK_EQ(image[0], 32000);
+  CHECK_EQ(image[1], 32767);
+  CHECK_EQ(sat, 127 * 8);
+
+  // reduced build: an 8-element aperture, clipped at the array edges
+  Acquisition small{4096, 16, std::vector<int16_t>(4096 * 16, 1000)};
+  p.out_shift = 4;
+  image = beamform(p, {&small}, 16, &sat);
+  CHECK_EQ(image.size(), 8 * 16);
+  CHECK_EQ(image[0], 250);   // offsets 0 .. 3
+  CHECK_EQ(image[15], 313);  // offsets -4 .. 0, 5000 >> 4 rounded
+  CHECK_EQ(image[8], 500);   // offsets -4 .. 3
+
+  // row 0: one element, 1000 >> 4 rounded
+  p.first_row = 0;
+  image = beamform(p, {&acq}, 128, &sat);
+  CHECK_EQ(image[5], 63);
+}
+
+void test_capture() {
+  CaptureSet s{};
+  s.eq[0] = 1024;
+  s.length = 3;
+  s.offset[0] = 50;
+  std::vector<int16_t> raw(5 * 128, 0);
+  raw[0 * 128] = 100;
+  raw[1 * 128] = 200;
+  raw[2 * 128] = 300;
+  raw[3 * 128] = 8000;  // past the length
+  uint32_t sat = 99;
+  Acquisition acq = capture(s, raw, 5, 128, &sat);
+  CHECK_EQ(acq.length, 3);
+  CHECK_EQ(acq.samples[0], 50);
+  CHECK_EQ(acq.samples[128], 150);
+  CHECK_EQ(acq.samples[256], 250);
+  CHECK_EQ(sat, 0);
+
+  // x = 50, 150, 250 through 0.5, 0.25: 63, 150 (150.5 floored after +512), 163
+  s.eq[0] = 512;
+  s.eq[1] = 256;
+  acq = capture(s, raw, 5, 128, &sat);
+  CHECK_EQ(acq.samples[0], 63);
+  CHECK_EQ(acq.samples[128], 150);
+  CHECK_EQ(acq.samples[256], 163);
+
+  // c2 reaches two rows: row 0 sees row 2, row 2 sees row 0
+  s.eq[0] = 0;
+  s.eq[1] = 0;
+  s.eq[2] = 1024;
+  acq = capture(s, raw, 5, 128, &sat);
+  CHECK_EQ(acq.samples[0], 250);
+  CHECK_EQ(acq.samples[128], 0);
+  CHECK_EQ(acq.samples[256], 50);
+
+  // a negative 12-bit code: 0xC00 is -1024
+  s.eq[0] = int16_t(0xC00);
+  s.eq[2] = 0;
+  acq = capture(s, raw, 5, 128, &sat);
+  CHECK_EQ(acq.samples[0], -50);
+
+  // saturation: 8191 - (-8192) = 16383
+  s.eq[0] = 1024;
+  s.offset[1] = -8192;
+  raw[1] = 8191;
+  raw[128 + 1] = -8192;
+  raw[256 + 1] = -8192;
+  s.offset[2] = 8191;
+  raw[2] = -8192;
+  acq = capture(s, raw, 5, 128, &sat);
+  CHECK_EQ(acq.samples[1], 8191);
+  CHECK_EQ(acq.samples[128 + 1], 0);
+  CHECK_EQ(acq.samples[2], -8192);
+  CHECK_EQ(sat, 2);
+
+  // masked channel reads zero; fewer rows than the length
+  s.mask[0] = true;
+  acq = capture(s, raw, 2, 128, &sat);
+  CHECK_EQ(acq.length, 2);
+  CHECK_EQ(acq.samples[0], 0);
+  CHECK_EQ(acq.samples[128], 0);
+
+  // length 0 means 4,096
+  s.length = 0;
+  std::vector<int16_t> long_raw(4100 * 16, 1);
+  CaptureSet small{};
+  small.eq[0] = 1024;
+  small.length = 0;
+  acq = capture(small, long_raw, 4100, 16, &sat);
+  CHECK_EQ(acq.length, 4096);
+  CHECK_EQ(acq.samples[4095 * 16 + 15], 1);
+}
+
+void test_band_span() {
+  // K = 4, FNUM = 1, 20 degrees: TX_ROWS = 178, accepted
+  EnsembleParams p = plain_params();
+  p.k = 16384;
+  p.fnum = 16;
+  p.sin_code[0] = 1434536;
+  p.cos_code[0] = 3941357;
+  Derived d = derive(p, 128);
+  CHECK_EQ(d.S[0], 11476288);
+  CHECK_EQ(tx_rows(p, d, 128), 178);
+  CHECK(band_span_ok(p, 128));
+
+  // straight ahead: TX_ROWS = ceil(3.5) = 4, K <= 496 * FNUM * 32
+  p = plain_params();
+  p.fnum = 1;
+  p.k = 15872;
+  CHECK_EQ(tx_rows(p, derive(p, 128), 128), 4);
+  CHECK(band_span_ok(p, 128));
+  p.k = 15873;
+  CHECK(!band_span_ok(p, 128));
+
+  // reduced build: TXS = C + 15 |S| = 0.5 -> 1 row, K <= 499 * 32
+  CHECK_EQ(tx_rows(p, derive(p, 16), 16), 1);
+  p.k = 15968;
+  CHECK(band_span_ok(p, 16));
+  p.k = 15969;
+  CHECK(!band_span_ok(p, 16));
+
+  // sine 0.5 at K = 16: 127 * 8 rows, far too wide
+  p = plain_params();
+  p.k = 65535;
+  p.sin_code[0] = 1 << 21;
+  CHECK(!band_span_ok(p, 128));
+}
+
+// beamform shares per-row tables across columns; it must agree with column_sum
+void test_beamform_matches_column_sum() {
+  EnsembleParams p = plain_params();
+  p.num_angles = 3;
+  p.k = 9000;
+  p.fnum = 24;
+  p.t0 = -77;
+  p.first_row = 40;
+  p.row_count = 16;
+  p.out_shift = 3;
+  int32_t sines[3] = {-1434536, 0, 700001};
+  for (int a = 0; a < 3; a++) {
+    p.sin_code[a] = sines[a];
+    p.cos_code[a] = 3941357;
+  }
+  uint32_t seed = 12345;
+  auto next = [&seed]() {
+    seed = seed * 1103515245u + 12345u;
+    return seed >> 8;
+  };
+  for (auto& w : p.window) w = uint16_t(next() & 0x3FF);
+  for (auto& phase : p.coef) {
+    for (auto& h : phase) h = int16_t(int(next() % 4096) - 2048);
+  }
+  for (int channels : {128, 16}) {
+    std::vector<Acquisition> acqs(3, Acquisition{300, channels, {}});
+    for (auto& acq : acqs) {
+      acq.samples.resize(size_t(300) * channels);
+      for (auto& v : acq.samples) v = int16_t(int(next() % 16384) - 8192);
+    }
+    uint32_t sat = 0;
+    std::vector<int16_t> image = beamform(p, {&acqs[0], nullptr, &acqs[2]}, channels, &sat);
+    Derived d = derive(p, channels);
+    uint32_t expect_sat = 0;
+    int mismatches = 0;
+    for (int i = 0; i < p.row_count; i++) {
+      for (int c = 0; c < channels; c++) {
+        int64_t sum = column_sum(p, d, 0, acqs[0], c, p.first_row + i, channels) +
+                      column_sum(p, d, 2, acqs[2], c, p.first_row + i, channels);
+        bool s = false;
+        if (out_pixel(sum, p.out_shift, &s) != image[size_t(i) * channels + c]) mismatches++;
+        expect_sat += s ? 1 : 0;
+      }
+    }
+    CHECK_EQ(mismatches, 0);
+    CHECK_EQ(sat, expect_sat);
+  }
+}
+
+}  // namespace
+
+void run_numeric_tests() {
+  test_tables();
+  test_half_width();
+  test_isqrt();
+  test_receive();
+  test_window();
+  test_transmit();
+  test_total();
+  test_interp();
+  test_contrib_and_output();
+  test_taps();
+  test_beamform_flat();
+  test_capture();
+  test_band_span();
+  test_beamform_matches_column_sum();
+}
