@@ -322,3 +322,46 @@ drives it, and the image port takes its write requests.
 
 The output stage has four band buffers, so the scheduler starts with four credits
 and issues a band that produces output only while it holds one.
+
+Control interfaces
+~~~~~~~~~~~~~~~~~~
+
+The control side splits into the ensemble side (descriptor engine, records and the
+image port) and the RF side (capture writer, acquisition ring, scheduler and the RF
+port). They meet at three handshakes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``ticket`` (valid/ready, ``ticket_t``)
+     - descriptor engine to scheduler
+     - the next ensemble in descriptor order, its bank written and loaded
+   * - ``done`` (valid/ready, ``done_t``)
+     - scheduler to descriptor engine
+     - the ensemble has left the array: its last band's output buffer was freed,
+       or it had no bands; its slots are freed
+   * - ``abort`` (valid, ``tag_t``)
+     - descriptor engine to scheduler
+     - an image write error hit this ensemble
+   * - ``epoch_end`` (valid, epoch, ``T``)
+     - capture writer to descriptor engine
+     - the frame side closed an epoch after ``T`` starts
+
+The scheduler takes a ticket only when it can start it. For ``ENS_RUN`` it waits
+until every acquisition of the ensemble is ready or known dropped, claims the
+ready slots, and derives the compound roles from the angles that remain. A
+``CAP_WRITE_ERR`` slot ends the ensemble before its first band. For ``ENS_SKIP`` and
+``ENS_CUT`` it only claims and frees the slots (those numbered below ``seq_limit``
+for a cut). On an RF read error, or an abort request, the scheduler stops reading
+and issuing the ensemble, drops its image writes in the output stage, waits for its
+outstanding reads, frees its slots and reports ``done`` with the cause.
+
+The descriptor engine owns both configuration banks. It rewrites a bank only after
+the ``done`` of the last ensemble that used it. It writes the record of an ensemble
+once its ``done`` has arrived and every image write response of its tag is back,
+in ensemble order, and it sends the saturation counts of each tag into the record.
+Tags are handed out in order modulo ``2^TAG_W``, and at most four ensembles are
+between ticket and record.

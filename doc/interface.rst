@@ -359,7 +359,7 @@ applies:
    * - ``NUM_ANGLES`` in 1 to 32
      - engine halts, ``IRQ_STATUS.HALT``, ``STATUS.HALT_CAUSE`` = 1
    * - ``ROW_COUNT``, ``FIRST_ROW``, ``IMAGE_BASE`` alignment, ``K`` and ``FNUM``
-       nonzero, ``T0`` sign bits, each used angle with ``cos`` >= 0.5 and
+       nonzero, ``T0`` sign bits, each used angle with ``cos`` in 0.5 to 1 and
        ``|sin|`` <= 0.5, and the band span below
      - record with status ``INVALID``; its ``NUM_ANGLES`` acquisitions are taken
        and freed

@@ -2,6 +2,9 @@
 
 package cbf_pkg;
 
+  // Each build and each unit uses a different subset of these
+  /* verilator lint_off UNUSEDPARAM */
+
   // Array size, selected per build
 `ifdef CBF_SMALL
   localparam int NUM_CHANNELS = 16;
@@ -85,7 +88,7 @@ package cbf_pkg;
   localparam int RX_W = 20;  // unsigned Q12.8
   localparam int RXSQ_FRAC = 16;  // square-root operand
   localparam int RXSQ_W = 40;  // unsigned Q24.16
-  localparam int DSQ_W = 35;  // (m k)^2 table entry, Q19.16
+  localparam int DSQ_W = 34;  // (m k)^2 table entry, Q18.16
   localparam int T0_W = 21;  // time zero, signed Q12.8
   localparam int BASE_W = 23;  // tx8 - t0 + 8, signed Q.8
   localparam int DELAY_FRAC = 4;  // total delay, signed Q.4
@@ -147,6 +150,16 @@ package cbf_pkg;
     STATUS_INVALID      = 4'd6,  // descriptor rejected, acquisitions skipped
     STATUS_EPOCH_END    = 4'd7   // epoch ended before its acquisitions arrived
   } status_e;
+
+  // What the scheduler does with an ensemble
+  typedef enum logic [1:0] {
+    ENS_RUN  = 2'd0,  // beamform it
+    ENS_SKIP = 2'd1,  // invalid descriptor: take and free its acquisitions
+    ENS_CUT  = 2'd2   // its epoch ended early: free those numbered below the limit
+  } ens_kind_e;
+
+  localparam int SEQ_W = 16;
+  localparam int EPOCH_W = 8;
 
   // Scalar types
   typedef logic signed [SAMPLE_W-1:0] sample_t;
@@ -215,6 +228,24 @@ package cbf_pkg;
     logic last;  // last band of its ensemble
   } band_t;
 
+  // Ensemble handed from the descriptor engine to the scheduler
+  typedef struct packed {
+    logic bank;
+    tag_t tag;
+    logic [EPOCH_W-1:0] epoch;
+    logic [SEQ_W-1:0] seq0;
+    logic [ANGLE_W:0] num_angles;
+    ens_kind_e kind;
+    logic [SEQ_W-1:0] seq_limit;  // ENS_CUT: first number not captured
+  } ticket_t;
+
+  // Scheduler's report of an ensemble that has left the array
+  typedef struct packed {
+    tag_t tag;
+    status_e status;  // OK, DROPPED, ALL_DROPPED, RF_READ_ERR, CAP_WRITE_ERR or, after an abort request, IMG_WRITE_ERR
+    logic [MAX_ANGLES-1:0] dropped;
+  } done_t;
+
   // Per-cycle context of a band in flight
   typedef struct packed {
     band_t band;
@@ -228,5 +259,7 @@ package cbf_pkg;
     rx_t rx;
     apod_t weight;  // zero outside the aperture
   } dly_entry_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

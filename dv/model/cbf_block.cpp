@@ -163,6 +163,7 @@ Descriptor parse_descriptor(const uint8_t bytes[512], int num_channels) {
   if (int32_t(w[2]) != p.t0) reject("T0 sign bits");
   for (int a = 0; a < d.num_angles; a++) {
     if (p.cos_code[a] < (1 << 21)) reject("cosine below 0.5");
+    if (p.cos_code[a] > (1 << 22)) reject("cosine above 1");
     if (p.sin_code[a] > (1 << 21) || p.sin_code[a] < -(1 << 21)) reject("sine above 0.5");
   }
   if (d.valid && !band_span_ok(p, num_channels)) reject("band span");

@@ -1,0 +1,66 @@
+# Colonia-BF build and test targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+RTL_FULL := rtl/cbf.f
+RTL_SMALL := rtl/cbf_small.f
+LINT_TOP ?= cbf_datapath
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VFLAGS := --assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	-CFLAGS "-O1 -std=c++17" -Idv/model
+
+# Unit tests: dv/unit/NAME/files.f lists the testbench, tb_NAME is its top, every
+# .cpp beside it and the reference model are linked in, and SIZES says which builds
+# it runs at.
+UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/files.f)))
+UNIT_NAMES := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
+MODEL_SRC := $(wildcard dv/model/*.cpp)
+
+.PHONY: all lint test elab accuracy clean help
+all: lint test elab
+
+help:
+	@echo "targets: lint test elab accuracy unit-NAME (SIZE=full|small) clean"
+
+# Lint: Verilator and slang on each shipped build
+lint:
+	@set -e; for f in $(RTL_FULL) $(RTL_SMALL); do \
+	  echo "lint $$f"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $(LINT_TOP) -F $$f; \
+	  $(SLANG) --top $(LINT_TOP) -F $$f --error-limit 20 -Wextra -Werror=unused-but-set-variable; \
+	done
+
+# Self-checking unit and top-level tests
+test:
+	@bash dv/run_tests.sh $(BUILD) $(UNIT_NAMES)
+
+accuracy:
+	$(PYTHON) -m pytest -q dv/accuracy
+	$(PYTHON) dv/accuracy/budget.py
+
+define unit_rule
+$(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $$(wildcard rtl/*.sv rtl/*.f) $(MODEL_SRC) $$(wildcard dv/model/*.h)
+	@mkdir -p $$(@D)
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $$(@D) -o Vtb_$(1) \
+	  --top-module tb_$(1) -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) \
+	  -F dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) $(MODEL_SRC) > $$(@D)/build.log 2>&1 \
+	  || { tail -40 $$(@D)/build.log; exit 1; }
+endef
+$(foreach n,$(UNIT_NAMES),$(foreach s,full small,$(eval $(call unit_rule,$(n),$(s)))))
+
+SIZE ?= small
+define unit_run_rule
+unit-$(1): $(BUILD)/$(SIZE)/$(1)/Vtb_$(1)
+	$$< +seed=1
+endef
+$(foreach n,$(UNIT_NAMES),$(eval $(call unit_run_rule,$(n))))
+
+include tools/tools.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Builds and runs every unit and top-level test at the sizes it lists.
+set -u
+build=$1
+shift
+known=dv/known_failures.txt
+passed=0
+failed=0
+known_failed=0
+mkdir -p "$build"
+
+# Reference model self-test
+if make -s --no-print-directory -C dv/model/test BUILD="$(cd "$build" && pwd)/model" >"$build/model.log" 2>&1; then
+  echo "PASS model"
+  passed=$((passed + 1))
+else
+  echo "FAIL model (log $build/model.log)"
+  tail -20 "$build/model.log"
+  failed=$((failed + 1))
+fi
+
+for name in "$@"; do
+  sizes=$(cat "dv/unit/$name/SIZES" 2>/dev/null || echo "small full")
+  seeds=$(cat "dv/unit/$name/SEEDS" 2>/dev/null || echo "1")
+  for size in $sizes; do
+    bin="$build/$size/$name/Vtb_$name"
+    if ! make -s --no-print-directory BUILD="$build" "$bin" >/dev/null 2>"$build/$name.$size.err"; then
+      result=1
+      log="$build/$size/$name/build.log"
+    else
+      result=0
+      for seed in $seeds; do
+        log="$build/$size/$name/run.$seed.log"
+        if ! timeout 900 "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1; then
+          result=1
+          break
+        fi
+      done
+    fi
+    label="$name@$size"
+    if [ $result -eq 0 ]; then
+      echo "PASS $label"
+      passed=$((passed + 1))
+    elif grep -qx "$label" "$known" 2>/dev/null; then
+      echo "KNOWN-FAIL $label (listed in $known)"
+      known_failed=$((known_failed + 1))
+    else
+      echo "FAIL $label (log $log)"
+      tail -20 "$log" 2>/dev/null
+      failed=$((failed + 1))
+    fi
+  done
+done
+echo "known failures: $known_failed"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]

@@ -1,0 +1,1 @@
+tb_delay_sqrt.sv

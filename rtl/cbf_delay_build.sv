@@ -1,0 +1,505 @@
+// Band table builder
+
+// A band accepted on i_start first walks its rows, one per cycle, to get r^2, the
+// aperture half-width M and the window index base (2 M + 1) RECIP[M] of each row,
+// while one shared multiply-add forms the transmit seeds. The feed phase then steps
+// |d| from 0 to HALF_APERTURE with every row in lockstep. The weights of +|d| and -|d|
+// are written in the next cycle, and the receive delay of |d| SQRT_LATENCY + 1 cycles
+// after its weights.
+
+module cbf_delay_build
+  import cbf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration and derived tables
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Cosines, sines, time zero and window are read here, the rest by other units
+    input cfg_bank_t [1:0] i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [1:0][HALF_APERTURE:1][THR_W-1:0] i_thr,
+    input logic [1:0][HALF_APERTURE:0][DSQ_W-1:0] i_dsq,
+    input slope_t [1:0][MAX_ANGLES-1:0] i_slope,
+
+    // Band to build
+    input  logic  i_start,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the bank, angle and row of the band shape its table
+    input  band_t i_band,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic  i_buf,
+    output logic  o_idle,
+
+    // Window weights of +|d| and -|d|
+    output logic o_weight_valid,
+    output logic o_weight_buf,
+    output half_t o_weight_m,
+    output apod_t [NUM_DEPTHS-1:0] o_weight_pos,
+    output apod_t [NUM_DEPTHS-1:0] o_weight_neg,
+
+    // Receive delays of |d|
+    output logic o_rx_valid,
+    output logic o_rx_buf,
+    output half_t o_rx_m,
+    output logic o_rx_last,
+    output rx_t [NUM_DEPTHS-1:0] o_rx,
+
+    // Transmit seeds
+    output logic o_seed_valid,
+    output logic o_seed_buf,
+    output logic [DEPTH_W-1:0] o_seed_depth,
+    output logic o_seed_col,
+    output logic [BASE_W+TX_FRAC-RX_FRAC-1:0] o_seed
+);
+
+  // Transmit accumulator: tx + 2^14 + ((8 - T0) << 15), so that bits [37:15] are the base
+  localparam int TXA_SHIFT = TX_FRAC - RX_FRAC;
+  localparam int TXA_W = BASE_W + TXA_SHIFT;
+  localparam int TXA_LO_W = 24;
+  localparam int TXA_HI_W = TXA_W - TXA_LO_W;
+  localparam int BASE_ROUND = 2 ** (RX_FRAC - DELAY_FRAC - 1);
+  localparam int MAC_A_W = ROW_W + 1;
+
+  // Schedule
+  localparam int FEED_STEP = NUM_DEPTHS + 5;
+  localparam int LAST_STEP = FEED_STEP + HALF_APERTURE;
+  localparam int STEP_W = $clog2(LAST_STEP + 1);
+  localparam int SEED_STEP = 5;
+  localparam int SEED_END = SEED_STEP + 2 * NUM_DEPTHS;
+  localparam int SQRT_LATENCY = RXSQ_W / 2 + 2;
+
+  // X = (r^2 << 14) + DSQ[|d|]
+  localparam int RSQ_W = 2 * ROW_W;
+  localparam int RSQ_SHIFT = RXSQ_FRAC - 2;
+
+  // Window index base and step
+  localparam int STEP_RECIP_W = RECIP_W - 1;
+
+  typedef enum logic [1:0] {
+    MAC_COL_LOW,
+    MAC_COL_HIGH,
+    MAC_SEED
+  } mac_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    mac_kind_e kind;
+    logic buffer;
+    logic [DEPTH_W-1:0] depth;
+    logic col;
+  } mac_tag_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [DEPTH_W-1:0] depth;
+  } row_tag_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  buffer;
+    logic  last;
+    half_t m;
+  } feed_tag_t;
+
+  // Window index table, floor(2^21 / (2 m + 1))
+  function automatic logic [RECIP_W-1:0] recip(input half_t m);
+    logic [RECIP_W-1:0] value;
+    case (6'(m))
+      6'd0: value = 22'd2097152;
+      6'd1: value = 22'd699050;
+      6'd2: value = 22'd419430;
+      6'd3: value = 22'd299593;
+      6'd4: value = 22'd233016;
+      6'd5: value = 22'd190650;
+      6'd6: value = 22'd161319;
+      6'd7: value = 22'd139810;
+      6'd8: value = 22'd123361;
+      6'd9: value = 22'd110376;
+      6'd10: value = 22'd99864;
+      6'd11: value = 22'd91180;
+      6'd12: value = 22'd83886;
+      6'd13: value = 22'd77672;
+      6'd14: value = 22'd72315;
+      6'd15: value = 22'd67650;
+      6'd16: value = 22'd63550;
+      6'd17: value = 22'd59918;
+      6'd18: value = 22'd56679;
+      6'd19: value = 22'd53773;
+      6'd20: value = 22'd51150;
+      6'd21: value = 22'd48770;
+      6'd22: value = 22'd46603;
+      6'd23: value = 22'd44620;
+      6'd24: value = 22'd42799;
+      6'd25: value = 22'd41120;
+      6'd26: value = 22'd39568;
+      6'd27: value = 22'd38130;
+      6'd28: value = 22'd36792;
+      6'd29: value = 22'd35544;
+      6'd30: value = 22'd34379;
+      6'd31: value = 22'd33288;
+      6'd32: value = 22'd32263;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  // Sequencer
+  logic busy_r;
+  logic [STEP_W-1:0] step_r;
+  half_t feed_m_r;
+  logic feed;
+  logic feed_last;
+  logic bank_r;
+  logic [ANGLE_W-1:0] angle_r;
+  row_t first_row_r;
+  logic buffer_r;
+
+  // Band operands
+  trig_t cos_r;
+  slope_t slope_r;
+  logic cref_high_r;
+  logic signed [TXA_W-1:0] zero_r;
+
+  // Shared multiply-add
+  mac_tag_t mac_operand_tag;
+  mac_tag_t mac_operand_tag_r;
+  mac_tag_t mac_product_tag_r;
+  mac_tag_t mac_low_tag_r;
+  logic signed [MAC_A_W-1:0] mac_a_r;
+  logic signed [SLOPE_W-1:0] mac_b_r;
+  logic signed [TXA_W-1:0] mac_add_r;
+  logic signed [TXA_W-1:0] mac_add_product_r;
+  logic [TXA_W-1:0] mac_product_r;
+  logic [TXA_LO_W:0] mac_low_sum;
+  logic [TXA_LO_W-1:0] mac_low_r;
+  logic mac_carry_r;
+  logic [TXA_HI_W-1:0] mac_product_high_r;
+  logic [TXA_HI_W-1:0] mac_add_high_r;
+  logic [TXA_W-1:0] mac_result;
+  logic signed [TXA_W-1:0] offset_low_r;
+  logic signed [TXA_W-1:0] offset_high_r;
+  logic [DEPTH_W-1:0] seed_depth;
+
+  // Row set-up
+  row_tag_t row_tag_r;
+  row_tag_t compare_tag_r;
+  row_tag_t half_tag_r;
+  row_tag_t recip_tag_r;
+  logic [STEP_W-1:0] row_offset;
+  row_t row_r;
+  logic [HALF_APERTURE:1] compare_r;
+  logic [RSQ_W-1:0] row_square_r;
+  half_t half_sum;
+  half_t half_count_r;
+  half_t recip_half_r;
+  logic [RECIP_W-1:0] recip_r;
+
+  // Per-row state
+  logic [NUM_DEPTHS-1:0][RSQ_W-1:0] rsq_r;
+  half_t [NUM_DEPTHS-1:0] half_r;
+  logic [NUM_DEPTHS-1:0][STEP_RECIP_W-1:0] index_step_r;
+  logic [NUM_DEPTHS-1:0][RECIP_W-1:0] index_pos_r;
+  logic [NUM_DEPTHS-1:0][RECIP_W-1:0] index_neg_r;
+
+  // Feed
+  feed_tag_t feed_tag;
+  feed_tag_t weight_tag_r;
+  feed_tag_t x_tag_r;
+  feed_tag_t [SQRT_LATENCY-1:0] rx_tag_r;
+  apod_t [NUM_DEPTHS-1:0] weight_pos_r;
+  apod_t [NUM_DEPTHS-1:0] weight_neg_r;
+  logic [DSQ_W-1:0] dsq_next;
+  logic [DSQ_W-1:0] dsq_r;
+  logic [NUM_DEPTHS-1:0][RXSQ_W-1:0] x_r;
+  logic [NUM_DEPTHS-1:0] sqrt_valid;
+
+  // Sequencer
+  assign feed = busy_r && (step_r >= STEP_W'(FEED_STEP));
+  assign feed_last = feed && (feed_m_r == half_t'(HALF_APERTURE));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r   <= 1'b0;
+      step_r   <= '0;
+      feed_m_r <= '0;
+    end else if (i_start) begin
+      busy_r   <= 1'b1;
+      step_r   <= '0;
+      feed_m_r <= '0;
+    end else if (feed_last) begin
+      busy_r <= 1'b0;
+    end else if (busy_r) begin
+      step_r <= step_r + 1'b1;
+      if (feed) begin
+        feed_m_r <= feed_m_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      bank_r <= i_band.bank;
+      angle_r <= i_band.angle;
+      first_row_r <= i_band.row;
+      buffer_r <= i_buf;
+    end
+  end
+
+  // Band operands
+  always_ff @(posedge i_clk) begin
+    if (busy_r && step_r == '0) begin
+      cos_r <= i_cfg[bank_r].angle[angle_r].cos;
+      slope_r <= i_slope[bank_r][angle_r];
+      cref_high_r <= i_cfg[bank_r].angle[angle_r].sin[TRIG_W-1];
+      zero_r <= {BASE_W'(BASE_ROUND) - BASE_W'(i_cfg[bank_r].t0), TXA_SHIFT'(2 ** (TXA_SHIFT - 1))};
+    end
+  end
+
+  // Multiply-add schedule: the seed offsets of the low and high columns, then r C plus
+  // each offset for every row
+  assign seed_depth = DEPTH_W'((step_r - STEP_W'(SEED_STEP)) >> 1);
+
+  always_comb begin
+    mac_operand_tag = '{
+        valid: 1'b0,
+        kind: MAC_SEED,
+        buffer: buffer_r,
+        depth: seed_depth,
+        col: step_r[0] ^ SEED_STEP[0]
+    };
+    if (busy_r && step_r == STEP_W'(1)) begin
+      mac_operand_tag.valid = 1'b1;
+      mac_operand_tag.kind  = MAC_COL_LOW;
+    end else if (busy_r && step_r == STEP_W'(2)) begin
+      mac_operand_tag.valid = 1'b1;
+      mac_operand_tag.kind  = MAC_COL_HIGH;
+    end else if (busy_r && step_r >= STEP_W'(SEED_STEP) && step_r < STEP_W'(SEED_END)) begin
+      mac_operand_tag.valid = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mac_operand_tag_r <= '0;
+      mac_product_tag_r <= '0;
+      mac_low_tag_r <= '0;
+    end else begin
+      mac_operand_tag_r <= mac_operand_tag;
+      mac_product_tag_r <= mac_operand_tag_r;
+      mac_low_tag_r <= mac_product_tag_r;
+    end
+  end
+
+  // Operands
+  always_ff @(posedge i_clk) begin
+    case (mac_operand_tag.kind)
+      MAC_COL_LOW: begin
+        mac_a_r   <= cref_high_r ? -MAC_A_W'(NUM_CHANNELS - 1) : '0;
+        mac_b_r   <= slope_r;
+        mac_add_r <= zero_r;
+      end
+      MAC_COL_HIGH: begin
+        mac_a_r   <= cref_high_r ? MAC_A_W'(NUM_PAIRS - NUM_CHANNELS + 1) : MAC_A_W'(NUM_PAIRS);
+        mac_b_r   <= slope_r;
+        mac_add_r <= zero_r;
+      end
+      default: begin
+        mac_a_r   <= MAC_A_W'(first_row_r + row_t'(seed_depth));
+        mac_b_r   <= SLOPE_W'(cos_r);
+        mac_add_r <= mac_operand_tag.col ? offset_high_r : offset_low_r;
+      end
+    endcase
+  end
+
+  // Product, then the split add
+  assign mac_low_sum = {1'b0, mac_product_r[TXA_LO_W-1:0]} + {1'b0, mac_add_product_r[TXA_LO_W-1:0]};
+  assign mac_result = {mac_product_high_r + mac_add_high_r + TXA_HI_W'(mac_carry_r), mac_low_r};
+
+  always_ff @(posedge i_clk) begin
+    mac_product_r <= TXA_W'(mac_a_r * mac_b_r);
+    mac_add_product_r <= mac_add_r;
+    mac_low_r <= mac_low_sum[TXA_LO_W-1:0];
+    mac_carry_r <= mac_low_sum[TXA_LO_W];
+    mac_product_high_r <= mac_product_r[TXA_W-1:TXA_LO_W];
+    mac_add_high_r <= mac_add_product_r[TXA_W-1:TXA_LO_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mac_low_tag_r.valid && mac_low_tag_r.kind == MAC_COL_LOW) begin
+      offset_low_r <= mac_result;
+    end
+    if (mac_low_tag_r.valid && mac_low_tag_r.kind == MAC_COL_HIGH) begin
+      offset_high_r <= mac_result;
+    end
+  end
+
+  assign o_seed_valid = mac_low_tag_r.valid && mac_low_tag_r.kind == MAC_SEED;
+  assign o_seed_buf = mac_low_tag_r.buffer;
+  assign o_seed_depth = mac_low_tag_r.depth;
+  assign o_seed_col = mac_low_tag_r.col;
+  assign o_seed = mac_result;
+
+  // Row set-up: rows enter at steps 1 .. NUM_DEPTHS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_tag_r <= '0;
+      compare_tag_r <= '0;
+      half_tag_r <= '0;
+      recip_tag_r <= '0;
+    end else begin
+      row_tag_r <= '{
+          valid: busy_r && step_r >= STEP_W'(1) && step_r <= STEP_W'(NUM_DEPTHS),
+          depth: DEPTH_W'(row_offset)
+      };
+      compare_tag_r <= row_tag_r;
+      half_tag_r <= compare_tag_r;
+      recip_tag_r <= half_tag_r;
+    end
+  end
+
+  assign row_offset = step_r - STEP_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    row_r <= first_row_r + row_t'(row_offset);
+  end
+
+  // Aperture compares and r^2
+  always_ff @(posedge i_clk) begin
+    for (int m = 1; m <= HALF_APERTURE; m++) begin
+      compare_r[m] <= THR_W'(row_r) >= i_thr[bank_r][m];
+    end
+    row_square_r <= row_r * row_r;
+  end
+
+  // Half-width M
+  always_comb begin
+    half_sum = '0;
+    for (int m = 1; m <= HALF_APERTURE; m++) begin
+      half_sum = half_sum + half_t'(compare_r[m]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    half_count_r <= half_sum;
+    recip_half_r <= half_count_r;
+    recip_r <= recip(half_count_r);
+  end
+
+  // Per-row state, then the window index steps during the feed
+  always_ff @(posedge i_clk) begin
+    if (compare_tag_r.valid) begin
+      rsq_r[compare_tag_r.depth] <= row_square_r;
+    end
+    if (recip_tag_r.valid) begin
+      half_r[recip_tag_r.depth] <= recip_half_r;
+    end
+  end
+
+  for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_index
+    always_ff @(posedge i_clk) begin
+      if (recip_tag_r.valid && recip_tag_r.depth == DEPTH_W'(j)) begin
+        index_pos_r[j]  <= RECIP_W'({recip_half_r, 1'b1}) * recip_r;
+        index_neg_r[j]  <= RECIP_W'({recip_half_r, 1'b1}) * recip_r;
+        index_step_r[j] <= recip_r[STEP_RECIP_W-1:0];
+      end else if (feed) begin
+        index_pos_r[j] <= index_pos_r[j] + {index_step_r[j], 1'b0};
+        index_neg_r[j] <= index_neg_r[j] - {index_step_r[j], 1'b0};
+      end
+    end
+  end
+
+  // Feed tags
+  assign feed_tag = '{valid: feed, buffer: buffer_r, last: feed_last, m: feed_m_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weight_tag_r <= '0;
+      x_tag_r <= '0;
+      rx_tag_r <= '0;
+    end else begin
+      weight_tag_r <= feed_tag;
+      x_tag_r <= weight_tag_r;
+      rx_tag_r <= {rx_tag_r[SQRT_LATENCY-2:0], x_tag_r};
+    end
+  end
+
+  // Window weights inside the aperture
+  for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_weight
+    always_ff @(posedge i_clk) begin
+      if (feed_m_r <= half_r[j]) begin
+        weight_pos_r[j] <= i_cfg[bank_r].window[index_pos_r[j][RECIP_W-1-:WINDOW_IDX_W]];
+        weight_neg_r[j] <= i_cfg[bank_r].window[index_neg_r[j][RECIP_W-1-:WINDOW_IDX_W]];
+      end else begin
+        weight_pos_r[j] <= '0;
+        weight_neg_r[j] <= '0;
+      end
+    end
+  end
+
+  assign o_weight_valid = weight_tag_r.valid;
+  assign o_weight_buf = weight_tag_r.buffer;
+  assign o_weight_m = weight_tag_r.m;
+  assign o_weight_pos = weight_pos_r;
+  assign o_weight_neg = weight_neg_r;
+
+  // Square root operands
+  // The feed index never passes HALF_APERTURE, so the read stays inside the table
+  always_comb begin
+    dsq_next = '0;
+    for (int m = 0; m <= HALF_APERTURE; m++) begin
+      if (feed_m_r == half_t'(m)) begin
+        dsq_next = i_dsq[bank_r][m];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dsq_r <= dsq_next;
+  end
+
+  for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_root
+    always_ff @(posedge i_clk) begin
+      x_r[j] <= {
+        (RXSQ_W - RSQ_SHIFT)'(rsq_r[j]) + (RXSQ_W - RSQ_SHIFT)'(dsq_r[DSQ_W-1:RSQ_SHIFT]),
+        dsq_r[RSQ_SHIFT-1:0]
+      };
+    end
+
+    cbf_delay_sqrt u_sqrt (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(x_tag_r.valid),
+        .i_x    (x_r[j]),
+        .o_valid(sqrt_valid[j]),
+        .o_rx   (o_rx[j])
+    );
+  end
+
+  assign o_rx_valid = rx_tag_r[SQRT_LATENCY-1].valid;
+  assign o_rx_buf = rx_tag_r[SQRT_LATENCY-1].buffer;
+  assign o_rx_m = rx_tag_r[SQRT_LATENCY-1].m;
+  assign o_rx_last = rx_tag_r[SQRT_LATENCY-1].last;
+
+  assign o_idle = !busy_r;
+
+  // A band starts only when the builder is idle
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+
+  // Rows of the band stay inside the acquisition range
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start |-> (int'(i_band.row) + NUM_DEPTHS <= MAX_SAMPLES));
+
+  // Seeds are formed while the band is set up
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   mac_operand_tag.valid |-> step_r < STEP_W'(LAST_STEP));
+
+  // The square roots agree with the tag pipeline
+  for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_assert
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sqrt_valid[j] == o_rx_valid);
+  end
+
+  // The feed ends with the last offset
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_last |-> o_rx_valid);
+
+endmodule

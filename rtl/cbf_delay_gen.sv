@@ -1,0 +1,308 @@
+// Delay generator
+
+// Bands are built one ahead into two table buffers that alternate. A band is accepted
+// for a buffer once the buffer's previous band will have left the ring by the time the
+// first table write lands, so a band can be built while the one before it still runs.
+// An issued band reads its buffer as a rotating ring for NUM_PAIRS beats, and its
+// transmit delays come from split accumulators seeded from the same buffer. The first
+// beat appears two cycles after i_issue.
+
+module cbf_delay_gen
+  import cbf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration banks
+    input  cfg_bank_t [1:0] i_cfg,
+    input  logic      [1:0] i_cfg_load,
+    output logic      [1:0] o_cfg_ready,
+
+    // Bands to prepare
+    input  logic  i_prep_valid,
+    output logic  o_prep_ready,
+    input  band_t i_prep_band,
+
+    // Issue
+    output logic o_issue_ready,
+    input  logic i_issue,
+
+    // Beats
+    output logic                                        o_valid,
+    output beat_ctx_t                                   o_ctx,
+    output base_t      [NUM_DEPTHS-1:0][           1:0] o_base,
+    output dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0] o_ring
+);
+
+  // Cycles from a band's acceptance to its first table write, and the cycles after
+  // issue before a buffer may be written again (its last beat leaves the ring)
+  localparam int BUILD_LEAD = NUM_DEPTHS + 7;
+  localparam int RELEASE_AGE = NUM_PAIRS + 1;
+  localparam int ACCEPT_AGE = (RELEASE_AGE - BUILD_LEAD > 1) ? RELEASE_AGE - BUILD_LEAD : 1;
+  localparam int AGE_W = $clog2(RELEASE_AGE + 1);
+
+  // Derived tables
+  logic [1:0][HALF_APERTURE:1][THR_W-1:0] thr;
+  logic [1:0][HALF_APERTURE:0][DSQ_W-1:0] dsq;
+  slope_t [1:0][MAX_ANGLES-1:0] slope;
+
+  // Buffers
+  logic [1:0] filling_r;
+  logic [1:0] full_r;
+  logic [1:0] running_r;
+  logic [1:0][AGE_W-1:0] age_r;
+  band_t [1:0] band_r;
+  logic fill_buf_r;
+  logic issue_buf_r;
+  logic [1:0] writable;
+  logic [1:0] in_use;
+  logic prep_fire;
+  logic prep_stall;
+  logic build_idle;
+
+  // Builder outputs
+  logic weight_valid;
+  logic weight_buf;
+  half_t weight_m;
+  apod_t [NUM_DEPTHS-1:0] weight_pos;
+  apod_t [NUM_DEPTHS-1:0] weight_neg;
+  logic rx_valid;
+  logic rx_buf;
+  half_t rx_m;
+  logic rx_last;
+  rx_t [NUM_DEPTHS-1:0] rx;
+  logic seed_valid;
+  logic seed_buf;
+  logic [DEPTH_W-1:0] seed_depth;
+  logic seed_col;
+  logic [BASE_W+TX_FRAC-RX_FRAC-1:0] seed;
+
+  // Beats
+  logic beat_valid_r;
+  beat_ctx_t beat_ctx_r;
+  logic beat_buf_r;
+  logic out_valid_r;
+  beat_ctx_t out_ctx_r;
+  logic out_buf_r;
+  logic [1:0] rotate;
+  slope_t issue_slope;
+
+  // Per-bank tables
+  cbf_delay_setup u_setup (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_cfg_load (i_cfg_load),
+      .o_cfg_ready(o_cfg_ready),
+      .o_thr      (thr),
+      .o_dsq      (dsq),
+      .o_slope    (slope)
+  );
+
+  // Buffer state
+  for (genvar b = 0; b < 2; b++) begin : g_writable
+    assign writable[b] = !running_r[b] || (age_r[b] >= AGE_W'(RELEASE_AGE));
+  end
+
+  // A band of a bank whose tables are being derived waits
+  assign o_prep_ready = build_idle && !filling_r[fill_buf_r] && !full_r[fill_buf_r] &&
+      (!running_r[fill_buf_r] || age_r[fill_buf_r] >= AGE_W'(ACCEPT_AGE)) &&
+      o_cfg_ready[i_prep_band.bank];
+  assign prep_fire = i_prep_valid && o_prep_ready;
+
+  assign o_issue_ready = full_r[issue_buf_r] && (!beat_valid_r || beat_ctx_r.final_cycle);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      filling_r <= '0;
+      full_r <= '0;
+      running_r <= '0;
+      age_r <= '0;
+      fill_buf_r <= 1'b0;
+      issue_buf_r <= 1'b0;
+    end else begin
+      if (prep_fire) begin
+        fill_buf_r <= !fill_buf_r;
+      end
+      if (i_issue) begin
+        issue_buf_r <= !issue_buf_r;
+      end
+
+      for (int b = 0; b < 2; b++) begin
+        if (prep_fire && fill_buf_r == 1'(b)) begin
+          filling_r[b] <= 1'b1;
+        end else if (rx_last && rx_buf == 1'(b)) begin
+          filling_r[b] <= 1'b0;
+        end
+
+        if (rx_last && rx_buf == 1'(b)) begin
+          full_r[b] <= 1'b1;
+        end else if (i_issue && issue_buf_r == 1'(b)) begin
+          full_r[b] <= 1'b0;
+        end
+
+        if (i_issue && issue_buf_r == 1'(b)) begin
+          running_r[b] <= 1'b1;
+          age_r[b] <= AGE_W'(1);
+        end else if (running_r[b]) begin
+          if (age_r[b] == AGE_W'(RELEASE_AGE)) begin
+            running_r[b] <= 1'b0;
+          end else begin
+            age_r[b] <= age_r[b] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prep_fire) begin
+      band_r[fill_buf_r] <= i_prep_band;
+    end
+  end
+
+  // Table builder
+  cbf_delay_build u_build (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_thr         (thr),
+      .i_dsq         (dsq),
+      .i_slope       (slope),
+      .i_start       (prep_fire),
+      .i_band        (i_prep_band),
+      .i_buf         (fill_buf_r),
+      .o_idle        (build_idle),
+      .o_weight_valid(weight_valid),
+      .o_weight_buf  (weight_buf),
+      .o_weight_m    (weight_m),
+      .o_weight_pos  (weight_pos),
+      .o_weight_neg  (weight_neg),
+      .o_rx_valid    (rx_valid),
+      .o_rx_buf      (rx_buf),
+      .o_rx_m        (rx_m),
+      .o_rx_last     (rx_last),
+      .o_rx          (rx),
+      .o_seed_valid  (seed_valid),
+      .o_seed_buf    (seed_buf),
+      .o_seed_depth  (seed_depth),
+      .o_seed_col    (seed_col),
+      .o_seed        (seed)
+  );
+
+  // Beat context, then the output stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      if (i_issue) begin
+        beat_valid_r <= 1'b1;
+      end else if (beat_valid_r && beat_ctx_r.final_cycle) begin
+        beat_valid_r <= 1'b0;
+      end
+      out_valid_r <= beat_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_issue) begin
+      beat_ctx_r <= '{
+          band: band_r[issue_buf_r],
+          pair: '0,
+          first: 1'b1,
+          final_cycle: (NUM_PAIRS == 1)
+      };
+      beat_buf_r <= issue_buf_r;
+    end else if (beat_valid_r) begin
+      beat_ctx_r.pair <= beat_ctx_r.pair + 1'b1;
+      beat_ctx_r.first <= 1'b0;
+      beat_ctx_r.final_cycle <= (beat_ctx_r.pair == pair_t'(NUM_PAIRS - 2));
+    end
+    out_ctx_r <= beat_ctx_r;
+    out_buf_r <= beat_buf_r;
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_ctx   = out_ctx_r;
+
+  // Ring
+  for (genvar b = 0; b < 2; b++) begin : g_rotate
+    assign rotate[b] = out_valid_r && (out_buf_r == 1'(b)) && !out_ctx_r.final_cycle;
+  end
+
+  cbf_delay_table u_table (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_weight_valid(weight_valid),
+      .i_weight_buf  (weight_buf),
+      .i_weight_m    (weight_m),
+      .i_weight_pos  (weight_pos),
+      .i_weight_neg  (weight_neg),
+      .i_rx_valid    (rx_valid),
+      .i_rx_buf      (rx_buf),
+      .i_rx_m        (rx_m),
+      .i_rx          (rx),
+      .i_rotate      (rotate),
+      .i_ring_buf    (out_buf_r),
+      .o_ring        (o_ring)
+  );
+
+  // Transmit delays
+  assign issue_slope = slope[band_r[issue_buf_r].bank][band_r[issue_buf_r].angle];
+
+  cbf_delay_tx u_tx (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_seed_valid (seed_valid),
+      .i_seed_buf   (seed_buf),
+      .i_seed_depth (seed_depth),
+      .i_seed_col   (seed_col),
+      .i_seed       (seed),
+      .i_issue      (i_issue),
+      .i_issue_buf  (issue_buf_r),
+      .i_issue_slope(issue_slope),
+      .i_beat_valid (beat_valid_r),
+      .o_base       (o_base)
+  );
+
+  // Banks in use by a band held here
+  always_comb begin
+    in_use = '0;
+    for (int b = 0; b < 2; b++) begin
+      if (filling_r[b] || full_r[b] || running_r[b]) begin
+        in_use[band_r[b].bank] = 1'b1;
+      end
+    end
+  end
+
+  // Issue only with a complete table and a free slot
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_issue_ready);
+
+  // A prepared band waits until accepted
+  assign prep_stall = i_prep_valid && !o_prep_ready;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_stall |=> i_prep_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_stall |=> $stable(i_prep_band));
+
+  // A bank is reloaded only when no band of it is held
+  for (genvar b = 0; b < 2; b++) begin : g_assert
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_cfg_load[b] |-> !(in_use[b] || (prep_fire && i_prep_band.bank == 1'(b))));
+
+    // Table writes land only in a buffer whose band has left the ring
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (weight_valid && weight_buf == 1'(b)) |-> (writable[b] && filling_r[b]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (rx_valid && rx_buf == 1'(b)) |-> (writable[b] && filling_r[b]));
+
+    // Buffer states
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(full_r[b] && running_r[b]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(full_r[b] && filling_r[b]));
+  end
+
+  // Beats of a band are consecutive
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (beat_valid_r && !beat_ctx_r.final_cycle) |=> beat_valid_r);
+
+endmodule

@@ -1,0 +1,93 @@
+// Transmit delays of a running band
+
+// Each depth and column keeps tx + 2^14 + ((8 - T0) << 15) in Q.23, so its bits
+// [37:15] are the base tx8 - T0 + 8. The accumulators are seeded at issue from the
+// buffer of the band and add S once per beat. Each is split at bit 24 with the carry of
+// the low half registered, so the value is high + carry : low and the output register
+// resolves the carry with a 14-bit increment.
+
+module cbf_delay_tx
+  import cbf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Seeds from the builder
+    input logic i_seed_valid,
+    input logic i_seed_buf,
+    input logic [DEPTH_W-1:0] i_seed_depth,
+    input logic i_seed_col,
+    input logic [BASE_W+TX_FRAC-RX_FRAC-1:0] i_seed,
+
+    // Band start and beats
+    input logic   i_issue,
+    input logic   i_issue_buf,
+    input slope_t i_issue_slope,
+    input logic   i_beat_valid,
+
+    output base_t [NUM_DEPTHS-1:0][1:0] o_base
+);
+
+  localparam int TXA_SHIFT = TX_FRAC - RX_FRAC;
+  localparam int TXA_W = BASE_W + TXA_SHIFT;
+  localparam int TXA_LO_W = 24;
+  localparam int TXA_HI_W = TXA_W - TXA_LO_W;
+
+  logic [1:0][NUM_DEPTHS-1:0][1:0][TXA_W-1:0] seed_r;
+  logic [TXA_LO_W-1:0] slope_low_r;
+  logic [TXA_HI_W-1:0] slope_high_r;
+  logic [NUM_DEPTHS-1:0][1:0][TXA_LO_W-1:0] low_r;
+  logic [NUM_DEPTHS-1:0][1:0][TXA_HI_W-1:0] high_r;
+  logic [NUM_DEPTHS-1:0][1:0] carry_r;
+  base_t [NUM_DEPTHS-1:0][1:0] base_r;
+
+  // Seeds of both buffers
+  always_ff @(posedge i_clk) begin
+    if (i_seed_valid) begin
+      seed_r[i_seed_buf][i_seed_depth][i_seed_col] <= i_seed;
+    end
+  end
+
+  // Slope of the running band
+  always_ff @(posedge i_clk) begin
+    if (i_issue) begin
+      slope_low_r  <= i_issue_slope[TXA_LO_W-1:0];
+      slope_high_r <= TXA_HI_W'($signed(i_issue_slope[SLOPE_W-1:TXA_LO_W]));
+    end
+  end
+
+  for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_depth
+    for (genvar k = 0; k < 2; k++) begin : g_col
+      logic [TXA_LO_W:0] low_sum;
+
+      assign low_sum = {1'b0, low_r[j][k]} + {1'b0, slope_low_r};
+
+      // Split accumulator
+      always_ff @(posedge i_clk) begin
+        if (i_issue) begin
+          low_r[j][k]   <= seed_r[i_issue_buf][j][k][TXA_LO_W-1:0];
+          high_r[j][k]  <= seed_r[i_issue_buf][j][k][TXA_W-1:TXA_LO_W];
+          carry_r[j][k] <= 1'b0;
+        end else if (i_beat_valid) begin
+          low_r[j][k]   <= low_sum[TXA_LO_W-1:0];
+          carry_r[j][k] <= low_sum[TXA_LO_W];
+          high_r[j][k]  <= high_r[j][k] + slope_high_r + TXA_HI_W'(carry_r[j][k]);
+        end
+      end
+
+      // Base of the beat
+      always_ff @(posedge i_clk) begin
+        base_r[j][k] <= {
+          high_r[j][k] + TXA_HI_W'(carry_r[j][k]), low_r[j][k][TXA_LO_W-1:TXA_SHIFT]
+        };
+      end
+    end
+  end
+
+  assign o_base = base_r;
+
+  // A seed never lands in the buffer of the band being started
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_issue && i_seed_valid) |-> (i_seed_buf != i_issue_buf));
+
+endmodule
