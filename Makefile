@@ -11,10 +11,11 @@ LINT_TOP ?= cbf_datapath
 
 VERILATOR ?= verilator
 SLANG ?= slang
+SIM_MODELS := dv/sim_models.f
 VFLAGS := --assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
-	-CFLAGS "-O1 -std=c++17" -Idv/model
+	-CFLAGS "-O1 -std=c++17 -I$(abspath dv/model)"
 
-# Unit tests: dv/unit/NAME/files.f lists the testbench, tb_NAME is its top, every
+# Unit tests: dv/unit/NAME/files.f lists the testbench (paths relative to itself), tb_NAME is its top, every
 # .cpp beside it and the reference model are linked in, and SIZES says which builds
 # it runs at.
 UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/files.f)))
@@ -31,8 +32,8 @@ help:
 lint:
 	@set -e; for f in $(RTL_FULL) $(RTL_SMALL); do \
 	  echo "lint $$f"; \
-	  $(VERILATOR) --lint-only -Wall --top-module $(LINT_TOP) -F $$f; \
-	  $(SLANG) --top $(LINT_TOP) -F $$f --error-limit 20 -Wextra -Werror=unused-but-set-variable; \
+	  $(VERILATOR) --lint-only -Wall --top-module $(LINT_TOP) -F $$f -F $(SIM_MODELS); \
+	  $(SLANG) --top $(LINT_TOP) -F $$f -F $(SIM_MODELS) --error-limit 20 -Wextra -Werror=unused-but-set-variable; \
 	done
 
 # Self-checking unit and top-level tests
@@ -47,7 +48,7 @@ define unit_rule
 $(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $$(wildcard rtl/*.sv rtl/*.f) $(MODEL_SRC) $$(wildcard dv/model/*.h)
 	@mkdir -p $$(@D)
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $$(@D) -o Vtb_$(1) \
-	  --top-module tb_$(1) -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) \
+	  --top-module tb_$(1) -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) \
 	  -F dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) $(MODEL_SRC) > $$(@D)/build.log 2>&1 \
 	  || { tail -40 $$(@D)/build.log; exit 1; }
 endef

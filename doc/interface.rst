@@ -826,7 +826,11 @@ Settled cases
    * - ``CTRL.DISARM`` or re-arming in mid-acquisition
      - the acquisition ends at the last frame received and is kept
    * - ``CTRL.DISARM`` while arming
-     - ends an empty epoch (``T`` = 0)
+     - takes effect when the arming completes and ends an empty epoch (``T`` = 0);
+       ``STATUS.ARMING`` stays set until then, so an ``ARM`` in between is ignored
+   * - saturation count of an aborted ensemble
+     - pixels of bands dropped after the abort may or may not be counted, in the
+       record and in ``CNT_OUT_SAT``
    * - valid frames while disarmed or arming, starts included
      - counted in ``CNT_IGNORED_FRAMES``
    * - ``ACQ_LENGTH`` of 0 or above 4,096

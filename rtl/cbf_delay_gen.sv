@@ -31,7 +31,12 @@ module cbf_delay_gen
     output logic                                        o_valid,
     output beat_ctx_t                                   o_ctx,
     output base_t      [NUM_DEPTHS-1:0][           1:0] o_base,
-    output dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0] o_ring
+    output dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0] o_ring,
+
+    // Derived tables, shared with the scheduler's row ranges
+    output logic   [1:0][HALF_APERTURE:1][THR_W-1:0] o_thr,
+    output logic   [1:0][HALF_APERTURE:0][DSQ_W-1:0] o_dsq,
+    output slope_t [1:0][ MAX_ANGLES-1:0]            o_slope
 );
 
   // Cycles from a band's acceptance to its first table write, and the cycles after
@@ -45,6 +50,10 @@ module cbf_delay_gen
   logic [1:0][HALF_APERTURE:1][THR_W-1:0] thr;
   logic [1:0][HALF_APERTURE:0][DSQ_W-1:0] dsq;
   slope_t [1:0][MAX_ANGLES-1:0] slope;
+
+  assign o_thr   = thr;
+  assign o_dsq   = dsq;
+  assign o_slope = slope;
 
   // Buffers
   logic [1:0] filling_r;

@@ -5,3 +5,8 @@ cbf_delay_build.sv
 cbf_delay_table.sv
 cbf_delay_tx.sv
 cbf_delay_gen.sv
+cbf_ram_sp.sv
+cbf_sum_net.sv
+cbf_compound.sv
+cbf_out_buf.sv
+cbf_out.sv

@@ -119,6 +119,7 @@ package cbf_pkg;
 
   // Fixed latencies between units
   localparam int CHBUF_RD_LAT = 2;  // read block to window data
+  localparam int OUT_BUFFERS = 4;  // output band buffers, one credit each
 
   // APB
   localparam int APB_ADDR_W = 12;

@@ -46,7 +46,10 @@ module tb_delay_gen;
       .o_valid      (out_valid),
       .o_ctx        (out_ctx),
       .o_base       (out_base),
-      .o_ring       (out_ring)
+      .o_ring       (out_ring),
+      .o_thr        (),
+      .o_dsq        (),
+      .o_slope      ()
   );
 
   // Scenario and checks in the C++ glue

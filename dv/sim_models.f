@@ -1,0 +1,1 @@
+sim_models/fakeram7_256x256.sv

@@ -1,0 +1,580 @@
+// Output stage test: pixels, image writes, credits, aborts and throughput
+
+module tb_out;
+  import cbf_pkg::*;
+
+  // Issue to output-stage latency of the array pipeline, as the scheduler sees it
+  localparam int ISSUE_LAT = 40;
+  localparam int ABORT_HOLD = 128;
+  localparam int NUM_BUFFERS = 4;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int BAND_BYTES = NUM_DEPTHS * IMG_ROW_BYTES;
+  localparam int BAND_BEATS = BAND_BYTES / BEAT_BYTES;
+  localparam int BURST_LEN = (BAND_BEATS < MAX_BURST) ? BAND_BEATS : MAX_BURST;
+  localparam int BAND_BURSTS = BAND_BEATS / BURST_LEN;
+  localparam int BURST_BYTES = BURST_LEN * BEAT_BYTES;
+  localparam int SAT_COUNT_W = $clog2(2 * NUM_DEPTHS + 1);
+  localparam int PIX_PER_BEAT = AXI_DATA_W / PIXEL_W;
+  localparam int NUM_TAGS = 1 << TAG_W;
+  localparam int RANDOM_ENSEMBLES = 40;
+  localparam int THROUGHPUT_BANDS = 300;
+
+  import "DPI-C" function shortint cbf_out_pixel(
+    input longint sum,
+    input int shift,
+    output bit saturated
+  );
+
+  logic                             clk = 1'b0;
+  logic                             rst_n;
+  logic                             in_valid;
+  beat_ctx_t                        in_ctx;
+  acc_t      [ NUM_DEPTHS-1:0][1:0] in_pix;
+  shift_t    [            1:0]      out_shift;
+  addr_t     [            1:0]      image_base;
+  logic                             abort_valid;
+  tag_t                             abort_tag;
+  logic                             aw_valid;
+  logic                             aw_ready;
+  addr_t                            aw_addr;
+  logic      [  AXI_LEN_W-1:0]      aw_len;
+  tag_t                             aw_tag;
+  logic                             aw_final;
+  logic                             w_valid;
+  logic                             w_ready;
+  beat_t                            w_data;
+  logic                             w_last;
+  logic                             credit;
+  logic                             sat_valid;
+  tag_t                             sat_tag;
+  logic      [SAT_COUNT_W-1:0]      sat_count;
+
+  always #1 clk = ~clk;
+
+  cbf_out #(
+      .ABORT_HOLD(ABORT_HOLD)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_valid      (in_valid),
+      .i_ctx        (in_ctx),
+      .i_pix        (in_pix),
+      .i_out_shift  (out_shift),
+      .i_image_base (image_base),
+      .i_abort_valid(abort_valid),
+      .i_abort_tag  (abort_tag),
+      .o_aw_valid   (aw_valid),
+      .i_aw_ready   (aw_ready),
+      .o_aw_addr    (aw_addr),
+      .o_aw_len     (aw_len),
+      .o_aw_tag     (aw_tag),
+      .o_aw_final   (aw_final),
+      .o_w_valid    (w_valid),
+      .i_w_ready    (w_ready),
+      .o_w_data     (w_data),
+      .o_w_last     (w_last),
+      .o_credit     (credit),
+      .o_sat_valid  (sat_valid),
+      .o_sat_tag    (sat_tag),
+      .o_sat_count  (sat_count)
+  );
+
+  // Random numbers
+  typedef longint unsigned u64_t;
+
+  u64_t rng_state;
+
+  function automatic u64_t next_rand();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int rand_below(input int n);
+    return int'(next_rand() % u64_t'(n));
+  endfunction
+
+  // Ensembles
+  typedef enum int {
+    ABORT_NONE,
+    ABORT_ISSUING,   // while its bands are being issued; later bands never issue
+    ABORT_DRAINING,  // some cycles after its last band was issued
+    ABORT_AT_BURST   // while the AW of a band's first burst waits
+  } abort_mode_e;
+
+  typedef struct {
+    tag_t        tag;
+    logic        bank;
+    int          shift;
+    addr_t       base;
+    int          bands;
+    abort_mode_e abort_mode;
+    int          abort_at;     // pair count into the ensemble, or cycles after the last band
+    longint      abort_edge;
+    int          bursts_seen;
+  } ensemble_t;
+
+  ensemble_t ens[$];
+
+  function automatic void add_ensemble(input int bands, input abort_mode_e mode);
+    ensemble_t e;
+    int n = ens.size();
+    e.tag = tag_t'(n);
+    e.bank = n[0];
+    e.shift = rand_below(4) == 0 ? 0 : rand_below(16);
+    // Some bases sit just below a carry into the upper address half
+    e.base = addr_t'({
+      1'(rand_below(2)),
+      14'(n + 1),
+      rand_below(4) == 0 ? 13'(12'hFFE + rand_below(2)) : 13'(rand_below(1 << 13)),
+      12'h000
+    });
+    e.bands = bands;
+    e.abort_mode = mode;
+    e.abort_at = (mode == ABORT_ISSUING) ? rand_below(bands * NUM_PAIRS) : rand_below(300);
+    e.abort_edge = -1;
+    e.bursts_seen = 0;
+    ens.push_back(e);
+  endfunction
+
+  function automatic int ensemble_of(input addr_t addr);
+    foreach (ens[i]) begin
+      if (addr >= ens[i].base && addr < ens[i].base + addr_t'(ens[i].bands * BAND_BYTES)) return i;
+    end
+    return -1;
+  endfunction
+
+  // Expected and written image, one entry per pixel address
+  shortint expected_pix[   u64_t];
+  shortint written_pix [   u64_t];
+  int      expected_sat[NUM_TAGS];
+  int      reported_sat[NUM_TAGS];
+  int      errors = 0;
+  longint  cycle = 0;
+
+  function automatic void fail(input string msg);
+    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  // Sums near the saturation and rounding edges of the shift, or anywhere
+  function automatic acc_t make_sum(input int shift);
+    longint edge_value;
+    case (rand_below(
+        6
+    ))
+      0: edge_value = (longint'(32767) << shift);
+      1: edge_value = -(longint'(32768) << shift);
+      2: edge_value = longint'(acc_t'(next_rand()));
+      3: edge_value = (longint'(rand_below(2 * 32768 + 1)) - 32768) << shift;
+      default: edge_value = longint'(rand_below(1 << 20)) - (1 << 19);
+    endcase
+    edge_value += longint'(rand_below(4 << shift)) - (longint'(2) << shift);
+    if (edge_value > 64'sh7FFF_FFFF) edge_value = 64'sh7FFF_FFFF;
+    if (edge_value < -64'sh8000_0000) edge_value = -64'sh8000_0000;
+    return acc_t'(edge_value);
+  endfunction
+
+  // Scheduler model: bands are issued against credits and reach the output stage
+  // ISSUE_LAT cycles later
+  typedef struct {
+    longint arrive;
+    int ensemble;
+    beat_ctx_t ctx;
+    acc_t [NUM_DEPTHS-1:0][1:0] pix;
+  } beat_rec_t;
+
+  beat_rec_t in_flight[$];
+  int credits = NUM_BUFFERS;
+  int issue_ens = 0;
+  int issue_band = 0;
+  int issue_pair = 0;
+  int ens_pairs = 0;
+  logic issuing = 1'b0;
+  band_t issue_bandinfo;
+  int stall_edges = 0;
+  int active_edges = 0;
+  logic measure = 1'b0;
+  int bands_issued = 0;
+  int bands_fed = 0;
+  int credits_returned = 0;
+  longint drain_abort_edge[$];
+  int drain_abort_ens[$];
+  int aw_prob = 50;
+  int w_prob = 70;
+  int pause_prob = 8;
+
+  // The previous owner of a tag must be finished, and an aborted tag is held for
+  // ABORT_HOLD cycles
+  function automatic logic tag_free(input int e);
+    int previous = e - NUM_TAGS;
+    if (previous < 0) return 1'b1;
+    if (ens[previous].abort_edge >= 0) return cycle > ens[previous].abort_edge + ABORT_HOLD;
+    if (ens[previous].abort_mode inside {ABORT_ISSUING, ABORT_DRAINING}) return 1'b0;
+    return ens[previous].bursts_seen == ens[previous].bands * BAND_BURSTS;
+  endfunction
+
+  function automatic beat_rec_t make_beat(input int e, input band_t band, input int pair);
+    beat_rec_t r;
+    r.arrive          = cycle + ISSUE_LAT;
+    r.ensemble        = e;
+    r.ctx.band        = band;
+    r.ctx.pair        = pair_t'(pair);
+    r.ctx.first       = (pair == 0);
+    r.ctx.final_cycle = (pair == NUM_PAIRS - 1);
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      for (int t = 0; t < 2; t++) r.pix[d][t] = make_sum(ens[e].shift);
+    end
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    abort_valid <= 1'b0;
+    abort_tag   <= tag_t'(next_rand());
+    if (rst_n) begin
+      if (credit) begin
+        credits++;
+        credits_returned++;
+      end
+      if (credits > NUM_BUFFERS) fail("more credits returned than band buffers");
+
+      // Aborts of ensembles that have finished issuing
+      if (drain_abort_edge.size() != 0 && drain_abort_edge[0] <= cycle) begin
+        int e;
+        e = drain_abort_ens.pop_front();
+        void'(drain_abort_edge.pop_front());
+        abort_valid <= 1'b1;
+        abort_tag   <= ens[e].tag;
+        ens[e].abort_edge = cycle;
+      end else if (aw_valid && !aw_ready && aw_addr % addr_t'(BAND_BYTES) == 0 && ensemble_of(
+              aw_addr
+          ) >= 0 && ens[ensemble_of(
+              aw_addr
+          )].abort_mode == ABORT_AT_BURST && ens[ensemble_of(
+              aw_addr
+          )].abort_edge < 0) begin
+        int e;
+        e = ensemble_of(aw_addr);
+        abort_valid <= 1'b1;
+        abort_tag   <= ens[e].tag;
+        ens[e].abort_edge = cycle;
+      end else if (issuing && ens[issue_ens].abort_mode == ABORT_ISSUING &&
+                   ens[issue_ens].abort_edge < 0 && ens_pairs >= ens[issue_ens].abort_at) begin
+        abort_valid <= 1'b1;
+        abort_tag   <= ens[issue_ens].tag;
+        ens[issue_ens].abort_edge = cycle;
+      end
+
+      // Next band: one per NUM_PAIRS cycles at most, each needs a credit
+      if (!issuing && issue_ens < ens.size()) begin
+        if (ens[issue_ens].abort_edge >= 0 || issue_band == ens[issue_ens].bands) begin
+          issue_ens++;
+          issue_band = 0;
+          ens_pairs  = 0;
+        end
+      end
+      // A tag is given to a new ensemble only once the previous owner is finished
+      if (!issuing && issue_ens < ens.size() && rand_below(
+              100
+          ) >= pause_prob && tag_free(
+              issue_ens
+          )) begin
+        if (measure) active_edges++;
+        if (credits == 0) begin
+          if (measure) stall_edges++;
+        end else begin
+          credits--;
+          issuing = 1'b1;
+          issue_pair = 0;
+          issue_bandinfo = band_t'({next_rand(), next_rand()});
+          issue_bandinfo.bank = ens[issue_ens].bank;
+          issue_bandinfo.tag = ens[issue_ens].tag;
+          issue_bandinfo.role = (rand_below(2) == 0) ? ROLE_LAST : ROLE_ONLY;
+          issue_bandinfo.img_row = row_t'(issue_band * NUM_DEPTHS);
+          issue_bandinfo.last = (issue_band == ens[issue_ens].bands - 1);
+          bands_issued++;
+        end
+      end
+      if (issuing) begin
+        if (measure) active_edges++;
+        in_flight.push_back(make_beat(issue_ens, issue_bandinfo, issue_pair));
+        issue_pair++;
+        ens_pairs++;
+        if (issue_pair == NUM_PAIRS) begin
+          issuing = 1'b0;
+          issue_band++;
+          if (issue_band == ens[issue_ens].bands &&
+              ens[issue_ens].abort_mode == ABORT_DRAINING) begin
+            drain_abort_edge.push_back(cycle + longint'(ens[issue_ens].abort_at));
+            drain_abort_ens.push_back(issue_ens);
+          end
+        end
+      end
+    end
+  end
+
+  // Beats arrive at the output stage; each ensemble's bank is set as its first beat
+  // arrives, once the previous user of the bank has passed
+  always @(posedge clk) begin
+    beat_rec_t r;
+    in_valid <= 1'b0;
+    in_ctx   <= beat_ctx_t'({next_rand(), next_rand()});
+    in_pix   <= '{default: acc_t'(next_rand())};
+    if (rst_n && in_flight.size() != 0 && in_flight[0].arrive <= cycle) begin
+      int e;
+      r = in_flight.pop_front();
+      e = r.ensemble;
+      in_valid <= 1'b1;
+      in_ctx   <= r.ctx;
+      in_pix   <= r.pix;
+      if (r.ctx.first && r.ctx.band.img_row == 0) begin
+        out_shift[ens[e].bank]  <= shift_t'(ens[e].shift);
+        image_base[ens[e].bank] <= ens[e].base;
+      end
+      if (r.ctx.first) bands_fed++;
+      for (int d = 0; d < NUM_DEPTHS; d++) begin
+        for (int t = 0; t < 2; t++) begin
+          bit sat;
+          int column;
+          u64_t addr;
+          shortint pixel;
+          column = int'(r.ctx.pair) + t * NUM_PAIRS;
+          addr = u64_t'(ens[e].base) +
+              u64_t'((int'(r.ctx.band.img_row) + d) * IMG_ROW_BYTES + 2 * column);
+          pixel = cbf_out_pixel(longint'(r.pix[d][t]), ens[e].shift, sat);
+          expected_pix[addr] = pixel;
+          if (sat) expected_sat[ens[e].tag]++;
+        end
+      end
+    end
+  end
+
+  // Image port: random ready, request and beat checks
+  typedef struct {
+    addr_t addr;
+    int ensemble;
+    int beat;
+  } burst_t;
+
+  burst_t bursts[$];
+  logic aw_held = 1'b0;
+  logic w_held = 1'b0;
+  addr_t aw_addr_held;
+  beat_t w_data_held;
+  int aw_count = 0;
+  int w_count = 0;
+
+  always @(posedge clk) begin
+    aw_ready <= rand_below(100) < aw_prob;
+    w_ready  <= rand_below(100) < w_prob;
+    if (rst_n) begin
+      // AXI-like handshake: held requests stay valid and stable
+      if (aw_held && (!aw_valid || aw_addr != aw_addr_held))
+        fail("AW request withdrawn or changed");
+      if (w_held && (!w_valid || w_data != w_data_held)) fail("W beat withdrawn or changed");
+      aw_held <= aw_valid && !aw_ready;
+      w_held <= w_valid && !w_ready;
+      aw_addr_held <= aw_addr;
+      w_data_held <= w_data;
+
+      if (aw_valid && !aw_held) begin
+        int e;
+        e = ensemble_of(aw_addr);
+        if (e < 0) begin
+          fail($sformatf("AW to %h outside every image", aw_addr));
+        end else begin
+          if (ens[e].abort_edge >= 0 && cycle > ens[e].abort_edge + 1) begin
+            fail($sformatf("AW to %h of ensemble %0d after its abort", aw_addr, e));
+          end
+          if (aw_tag != ens[e].tag) fail($sformatf("AW tag %0d, expected %0d", aw_tag, ens[e].tag));
+          if (aw_final != (aw_addr + addr_t'(BURST_BYTES) == ens[e].base +
+                           addr_t'(ens[e].bands * BAND_BYTES))) begin
+            fail($sformatf("AW final flag %0d wrong at %h", aw_final, aw_addr));
+          end
+        end
+        if (int'(aw_len) != BURST_LEN - 1) fail($sformatf("AW length %0d", aw_len));
+        if (aw_addr % addr_t'(BURST_BYTES) != 0) fail($sformatf("AW at %h not aligned", aw_addr));
+      end
+
+      if (aw_valid && aw_ready) begin
+        burst_t b;
+        b.addr = aw_addr;
+        b.ensemble = ensemble_of(aw_addr);
+        b.beat = 0;
+        bursts.push_back(b);
+        aw_count++;
+        if (b.ensemble >= 0) ens[b.ensemble].bursts_seen++;
+      end
+
+      if (w_valid && w_ready) begin
+        w_count++;
+        if (bursts.size() == 0) begin
+          fail("W beat before its AW");
+        end else begin
+          addr_t beat_addr;
+          beat_addr = bursts[0].addr + addr_t'(bursts[0].beat * BEAT_BYTES);
+          for (int i = 0; i < PIX_PER_BEAT; i++) begin
+            u64_t key;
+            key = u64_t'(beat_addr) + u64_t'(2 * i);
+            if (written_pix.exists(key)) fail($sformatf("pixel at %h written twice", key));
+            written_pix[key] = shortint'(w_data[PIXEL_W*i+:PIXEL_W]);
+          end
+          if (w_last != (bursts[0].beat == BURST_LEN - 1)) fail("W last on the wrong beat");
+          bursts[0].beat++;
+          if (bursts[0].beat == BURST_LEN) void'(bursts.pop_front());
+        end
+      end
+
+      if (sat_valid) begin
+        if (sat_count == 0) fail("saturation report of zero pixels");
+        reported_sat[sat_tag] += int'(sat_count);
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Coverage of the abort paths, read from the design
+  int drop_by_hold = 0;
+  int drop_by_buffer = 0;
+  int skip_after_burst = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.band_start && u_dut.start_dropped) drop_by_hold++;
+      for (int b = 0; b < NUM_BUFFERS; b++) begin
+        if (abort_valid && u_dut.state_r[b] != u_dut.BUF_FREE && u_dut.tag_r[b] == abort_tag &&
+            !u_dut.drop_r[b]) begin
+          drop_by_buffer++;
+        end
+      end
+      if (u_dut.aw_skip && u_dut.aw_burst_r != 0) skip_after_burst++;
+    end
+  end
+
+  task automatic wait_idle();
+    while (issue_ens < ens.size() || issuing || in_flight.size() != 0 || credits != NUM_BUFFERS ||
+           bursts.size() != 0 || aw_valid || w_valid || drain_abort_edge.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+  endtask
+
+  initial begin
+    automatic int seed;
+    automatic int full_bursts;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'h2545_F491_4F6C_DD1D ^ u64_t'(seed);
+    void'(next_rand());
+
+    rst_n       = 1'b0;
+    in_valid    = 1'b0;
+    in_ctx      = '0;
+    in_pix      = '0;
+    out_shift   = '0;
+    image_base  = '0;
+    abort_valid = 1'b0;
+    abort_tag   = '0;
+    aw_ready    = 1'b0;
+    w_ready     = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Random phase: ensembles of every size, some aborted, random backpressure
+    for (int n = 0; n < RANDOM_ENSEMBLES; n++) begin
+      automatic abort_mode_e mode = ABORT_NONE;
+      if (n % 4 == 1) mode = ABORT_ISSUING;
+      if (n % 8 == 2) mode = ABORT_AT_BURST;
+      if (n % 4 == 3) mode = ABORT_DRAINING;
+      add_ensemble(1 + rand_below(8), mode);
+    end
+    while (issue_ens < ens.size()) begin
+      aw_prob = 20 + rand_below(81);
+      w_prob = 10 + rand_below(91);
+      pause_prob = rand_below(4) == 0 ? 60 : rand_below(10);
+      repeat (50 + rand_below(400)) @(posedge clk);
+    end
+    aw_prob = 100;
+    w_prob  = 100;
+    wait_idle();
+
+    // Throughput: bands back to back, AW and W ready 70% of the time
+    aw_prob    = 70;
+    w_prob     = 70;
+    pause_prob = 0;
+    measure    = 1'b1;
+    add_ensemble(THROUGHPUT_BANDS / 2, ABORT_NONE);
+    add_ensemble(THROUGHPUT_BANDS / 2, ABORT_NONE);
+    while (issue_ens < ens.size()) @(posedge clk);
+    measure = 1'b0;
+    aw_prob = 100;
+    w_prob  = 100;
+    wait_idle();
+
+    // Image check: every pixel of a completed ensemble exactly once, and every
+    // pixel written by an aborted one correct
+    foreach (ens[e]) begin
+      full_bursts = ens[e].bands * BAND_BURSTS;
+      for (int i = 0; i < ens[e].bands * BAND_BYTES / 2; i++) begin
+        automatic u64_t key = u64_t'(ens[e].base) + u64_t'(2 * i);
+        if (written_pix.exists(key)) begin
+          if (!expected_pix.exists(key)) begin
+            fail($sformatf("ensemble %0d: pixel at %h written but never sent", e, key));
+          end else if (written_pix[key] != expected_pix[key]) begin
+            fail($sformatf(
+                 "ensemble %0d: pixel at %h is %0d, expected %0d",
+                 e,
+                 key,
+                 written_pix[key],
+                 expected_pix[key]
+                 ));
+          end
+        end else if (ens[e].abort_edge < 0) begin
+          fail($sformatf("ensemble %0d: pixel at %h never written", e, key));
+        end
+      end
+      if (ens[e].abort_edge < 0 && ens[e].bursts_seen != full_bursts) begin
+        fail($sformatf("ensemble %0d: %0d bursts, expected %0d", e, ens[e].bursts_seen, full_bursts
+             ));
+      end
+      if (ens[e].abort_mode != ABORT_NONE && ens[e].abort_mode != ABORT_AT_BURST &&
+          ens[e].abort_edge < 0) begin
+        fail($sformatf("ensemble %0d: abort never sent", e));
+      end
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (reported_sat[t] != expected_sat[t]) begin
+        fail($sformatf(
+             "tag %0d: %0d saturated pixels reported, expected %0d",
+             t,
+             reported_sat[t],
+             expected_sat[t]
+             ));
+      end
+    end
+    if (credits_returned != bands_issued) begin
+      fail($sformatf("%0d credits returned for %0d bands", credits_returned, bands_issued));
+    end
+    if (bands_fed != bands_issued) fail("bands lost before the output stage");
+
+    $display("out: %0d bands, %0d bursts, %0d beats, %0d pixels written", bands_issued, aw_count,
+             w_count, written_pix.num());
+    $display("out: abort drops by hold %0d, by buffer %0d, skips after a burst %0d", drop_by_hold,
+             drop_by_buffer, skip_after_burst);
+    $display("out: throughput run stalled for credit in %0d of %0d cycles", stall_edges,
+             active_edges);
+    if (drop_by_hold == 0 || drop_by_buffer == 0) fail("an abort path was never exercised");
+    if (BAND_BURSTS > 1 && skip_after_burst == 0)
+      fail("no abort fell between two bursts of a band");
+    // The reduced build's band is shorter than the issue latency, so four buffers
+    // cannot hide it there; the rate is required of the full build
+    if (NUM_PAIRS >= ISSUE_LAT && stall_edges * 100 > active_edges) begin
+      fail("output stage does not keep up at 70% WREADY");
+    end
+    if (errors != 0) $fatal(1, "FAIL out: %0d errors", errors);
+    $display("PASS out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+tb_sum_net.sv

@@ -1,0 +1,514 @@
+// Output stage: rounds, shifts and saturates the compound sums and writes the image
+//
+// Each beat's pixels are shifted by the bank's output shift in one stage and rounded
+// and saturated to int16 in the next, then written into the band buffer of their
+// band. Full buffers are drained in arrival order as bursts on the write request
+// interface, W beats following their AW in the same order. A burst is started by
+// raising its AW and is always completed; an abort drops only the bursts of its tag
+// that have not started, and for ABORT_HOLD cycles every band of that tag that
+// arrives from the pipeline. Every buffer that becomes free again returns one credit.
+
+module cbf_out
+  import cbf_pkg::*;
+#(
+    // Cycles an abort keeps dropping arriving bands of its tag. It must cover the
+    // latency from band issue to this stage, and the tag must not start a new
+    // ensemble's band within it.
+    parameter  int ABORT_HOLD  = 128,
+    localparam int SAT_COUNT_W = $clog2(2 * NUM_DEPTHS + 1)
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_valid,
+    input  beat_ctx_t                        i_ctx,
+    input  acc_t      [ NUM_DEPTHS-1:0][1:0] i_pix,
+    input  shift_t    [            1:0]      i_out_shift,
+    input  addr_t     [            1:0]      i_image_base,
+    input  logic                             i_abort_valid,
+    input  tag_t                             i_abort_tag,
+    output logic                             o_aw_valid,
+    input  logic                             i_aw_ready,
+    output addr_t                            o_aw_addr,
+    output logic      [  AXI_LEN_W-1:0]      o_aw_len,
+    output tag_t                             o_aw_tag,
+    output logic                             o_aw_final,
+    output logic                             o_w_valid,
+    input  logic                             i_w_ready,
+    output beat_t                            o_w_data,
+    output logic                             o_w_last,
+    output logic                             o_credit,
+    output logic                             o_sat_valid,
+    output tag_t                             o_sat_tag,
+    output logic      [SAT_COUNT_W-1:0]      o_sat_count
+);
+
+  // Band and burst geometry
+  localparam int NUM_BUFFERS = 4;
+  localparam int BUF_W = $clog2(NUM_BUFFERS);
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int BAND_BYTES = NUM_DEPTHS * IMG_ROW_BYTES;
+  localparam int BAND_BEATS = BAND_BYTES / BEAT_BYTES;
+  localparam int BURST_LEN = (BAND_BEATS < MAX_BURST) ? BAND_BEATS : MAX_BURST;
+  localparam int BAND_BURSTS = BAND_BEATS / BURST_LEN;
+  localparam int BURST_BYTES = BURST_LEN * BEAT_BYTES;
+  localparam int BAND_BEAT_W = (BAND_BEATS > 1) ? $clog2(BAND_BEATS) : 1;
+  localparam int BURST_W = $clog2(BAND_BURSTS + 1);  // 0 to BAND_BURSTS
+  localparam int BURST_BEAT_W = (BURST_LEN > 1) ? $clog2(BURST_LEN) : 1;
+  localparam int PENDING_W = $clog2(NUM_BUFFERS * BAND_BURSTS + 1);
+  localparam int HOLD_W = $clog2(ABORT_HOLD + 1);
+  localparam int NUM_TAGS = 1 << TAG_W;
+  localparam int BASE_ALIGN = 4096;
+
+  // Address add, split so no stage holds more than a TREE_W-bit add
+  localparam int ROW_SHIFT = $clog2(IMG_ROW_BYTES);
+  localparam int ADDR_LO_W = TREE_W;
+  localparam int ADDR_HI_W = AXI_ADDR_W - ADDR_LO_W;
+
+  // Saturation works on the low SAT_W bits once the value is known to fit them
+  localparam int SAT_W = PIXEL_W + 1;
+
+  typedef logic [BUF_W-1:0] buf_idx_t;
+  typedef logic [BURST_W-1:0] burst_cnt_t;
+  typedef logic [BURST_BEAT_W-1:0] burst_beat_t;
+
+  typedef enum logic [1:0] {
+    BUF_FREE  = 2'd0,
+    BUF_FILL  = 2'd1,
+    BUF_READY = 2'd2
+  } buf_state_e;
+
+  // Stage 1: shift and address low half
+  logic                          f1_valid_r;
+  beat_ctx_t                     f1_ctx_r;
+  acc_t                          f1_shifted_r  [NUM_DEPTHS][2];
+  logic                          f1_round_r    [NUM_DEPTHS][2];
+  logic      [      ADDR_LO_W:0] f1_addr_lo_r;
+  logic      [    ADDR_HI_W-1:0] f1_addr_hi_r;
+  shift_t                        in_shift;
+  addr_t                         in_base;
+  logic      [    ADDR_LO_W-1:0] in_row_offset;
+  logic      [$clog2(ACC_W)-1:0] in_round_bit;
+
+  assign in_shift = i_out_shift[i_ctx.band.bank];
+  assign in_round_bit = $clog2(ACC_W)'(in_shift) - 1'b1;
+  assign in_base = i_image_base[i_ctx.band.bank];
+  assign in_row_offset = ADDR_LO_W'(i_ctx.band.img_row) << ROW_SHIFT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f1_valid_r <= 1'b0;
+    end else begin
+      f1_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f1_ctx_r     <= i_ctx;
+    f1_addr_lo_r <= (ADDR_LO_W + 1)'(in_base[ADDR_LO_W-1:0]) + (ADDR_LO_W + 1)'(in_row_offset);
+    f1_addr_hi_r <= in_base[AXI_ADDR_W-1:ADDR_LO_W];
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      for (int t = 0; t < 2; t++) begin
+        f1_shifted_r[d][t] <= i_pix[d][t] >>> in_shift;
+        f1_round_r[d][t]   <= (in_shift != '0) && i_pix[d][t][in_round_bit];
+      end
+    end
+  end
+
+  // Stage 2: round and saturate, address high half
+  logic                            f2_valid_r;
+  beat_ctx_t                       f2_ctx_r;
+  pixel_t    [NUM_DEPTHS-1:0][1:0] f2_pix_r;
+  logic      [NUM_DEPTHS-1:0][1:0] f2_sat_r;
+  addr_t                           f2_addr_r;
+  pixel_t    [NUM_DEPTHS-1:0][1:0] f1_pix;
+  logic      [NUM_DEPTHS-1:0][1:0] f1_sat;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      for (int t = 0; t < 2; t++) begin
+        logic signed [SAT_W:0] rounded;
+        logic wide;
+        logic negative;
+        negative = f1_shifted_r[d][t][ACC_W-1];
+        wide = f1_shifted_r[d][t][ACC_W-1:SAT_W-1] != {(ACC_W - SAT_W + 1) {negative}};
+        rounded = (SAT_W + 1)'(signed'(f1_shifted_r[d][t][SAT_W-1:0])) +
+            (SAT_W + 1)'(f1_round_r[d][t]);
+        if (wide) begin
+          f1_sat[d][t] = 1'b1;
+        end else begin
+          f1_sat[d][t] = rounded[SAT_W:PIXEL_W-1] != {(SAT_W - PIXEL_W + 2) {rounded[SAT_W]}};
+          negative = rounded[SAT_W];
+        end
+        if (f1_sat[d][t]) begin
+          f1_pix[d][t] = negative ? {1'b1, {(PIXEL_W - 1) {1'b0}}} : {1'b0, {(PIXEL_W - 1) {1'b1}}};
+        end else begin
+          f1_pix[d][t] = rounded[PIXEL_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f2_valid_r <= 1'b0;
+    end else begin
+      f2_valid_r <= f1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f2_ctx_r  <= f1_ctx_r;
+    f2_pix_r  <= f1_pix;
+    f2_sat_r  <= f1_sat;
+    f2_addr_r <= {f1_addr_hi_r + ADDR_HI_W'(f1_addr_lo_r[ADDR_LO_W]), f1_addr_lo_r[ADDR_LO_W-1:0]};
+  end
+
+  // Saturation report
+  logic [SAT_COUNT_W-1:0] f2_sat_count;
+
+  always_comb begin
+    f2_sat_count = '0;
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      for (int t = 0; t < 2; t++) begin
+        f2_sat_count += SAT_COUNT_W'(f2_sat_r[d][t]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sat_valid <= 1'b0;
+    end else begin
+      o_sat_valid <= f2_valid_r && f2_sat_count != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_sat_tag   <= f2_ctx_r.band.tag;
+    o_sat_count <= f2_sat_count;
+  end
+
+  // Abort hold per tag
+  logic [HOLD_W-1:0] hold_r        [NUM_TAGS];
+  logic              band_start;
+  logic              band_end;
+  tag_t              band_tag;
+  logic              start_dropped;
+
+  assign band_start = f2_valid_r && f2_ctx_r.first;
+  assign band_end = f2_valid_r && f2_ctx_r.final_cycle;
+  assign band_tag = f2_ctx_r.band.tag;
+  assign start_dropped = hold_r[band_tag] != '0 || (i_abort_valid && i_abort_tag == band_tag);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int t = 0; t < NUM_TAGS; t++) hold_r[t] <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (i_abort_valid && i_abort_tag == tag_t'(t)) begin
+          hold_r[t] <= HOLD_W'(ABORT_HOLD);
+        end else if (hold_r[t] != '0) begin
+          hold_r[t] <= hold_r[t] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Band buffers
+  buf_state_e                  state_r       [NUM_BUFFERS];
+  logic                        drop_r        [NUM_BUFFERS];
+  burst_cnt_t                  planned_r     [NUM_BUFFERS];
+  logic                        aw_done_r     [NUM_BUFFERS];
+  tag_t                        tag_r         [NUM_BUFFERS];
+  logic                        last_r        [NUM_BUFFERS];
+  addr_t                       addr_r        [NUM_BUFFERS];
+  buf_idx_t                    fill_ptr_r;
+  buf_idx_t                    aw_ptr_r;
+  burst_cnt_t                  aw_burst_r;
+  buf_idx_t                    w_ptr_r;
+  burst_cnt_t                  w_burst_r;
+  burst_beat_t                 w_beat_r;
+  logic        [PENDING_W-1:0] aw_pending_r;
+  logic                        aw_present;
+  logic                        aw_skip;
+  logic                        aw_last_burst;
+  logic                        aw_accept;
+  logic                        w_load;
+  logic                        w_start;
+  logic                        w_burst_end;
+  logic                        release_buf;
+  beat_t                       w_data_nxt;
+
+  cbf_out_buf #(
+      .NUM_BUFFERS(NUM_BUFFERS)
+  ) u_buf (
+      .i_clk     (i_clk),
+      .i_wr_valid(f2_valid_r),
+      .i_wr_buf  (fill_ptr_r),
+      .i_wr_pair (f2_ctx_r.pair),
+      .i_wr_pix  (f2_pix_r),
+      .i_rd_buf  (w_ptr_r),
+      .i_rd_beat (BAND_BEAT_W'(int'(w_burst_r) * BURST_LEN + int'(w_beat_r))),
+      .o_rd_data (w_data_nxt)
+  );
+
+  // Burst requests
+  logic  aw_candidate;
+  logic  aw_drop_now;
+  addr_t aw_addr_nxt;
+
+  assign aw_candidate = state_r[aw_ptr_r] == BUF_READY && !aw_done_r[aw_ptr_r];
+  assign aw_drop_now = drop_r[aw_ptr_r] || (i_abort_valid && i_abort_tag == tag_r[aw_ptr_r]);
+  assign aw_skip = aw_candidate && aw_drop_now;
+  assign aw_present = aw_candidate && !aw_drop_now && (!o_aw_valid || i_aw_ready);
+  assign aw_last_burst = int'(aw_burst_r) == BAND_BURSTS - 1;
+  assign aw_accept = o_aw_valid && i_aw_ready;
+  assign aw_addr_nxt = addr_r[aw_ptr_r] | (AXI_ADDR_W'(aw_burst_r) * AXI_ADDR_W'(BURST_BYTES));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_aw_valid <= 1'b0;
+      aw_ptr_r   <= '0;
+      aw_burst_r <= '0;
+    end else begin
+      if (aw_present) begin
+        o_aw_valid <= 1'b1;
+      end else if (aw_accept) begin
+        o_aw_valid <= 1'b0;
+      end
+      if (aw_skip || (aw_present && aw_last_burst)) begin
+        aw_ptr_r   <= aw_ptr_r + 1'b1;
+        aw_burst_r <= '0;
+      end else if (aw_present) begin
+        aw_burst_r <= aw_burst_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_present) begin
+      o_aw_addr  <= aw_addr_nxt;
+      o_aw_tag   <= tag_r[aw_ptr_r];
+      o_aw_final <= last_r[aw_ptr_r] && aw_last_burst;
+    end
+  end
+
+  assign o_aw_len = AXI_LEN_W'(BURST_LEN - 1);
+
+  // Accepted bursts whose W beats have not started
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_pending_r <= '0;
+    end else begin
+      aw_pending_r <= aw_pending_r + PENDING_W'(aw_accept) - PENDING_W'(w_start);
+    end
+  end
+
+  // Write beats
+  logic w_in_burst;
+
+  assign w_in_burst = w_beat_r != '0;
+  assign w_start = !w_in_burst && state_r[w_ptr_r] == BUF_READY && w_burst_r < planned_r[w_ptr_r] &&
+      aw_pending_r != '0 && (!o_w_valid || i_w_ready);
+  assign w_load = w_start || (w_in_burst && (!o_w_valid || i_w_ready));
+  assign w_burst_end = w_load && int'(w_beat_r) == BURST_LEN - 1;
+  assign release_buf = !w_in_burst && state_r[w_ptr_r] == BUF_READY && aw_done_r[w_ptr_r] &&
+      w_burst_r == planned_r[w_ptr_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_w_valid <= 1'b0;
+      w_ptr_r   <= '0;
+      w_burst_r <= '0;
+      w_beat_r  <= '0;
+    end else begin
+      if (w_load) begin
+        o_w_valid <= 1'b1;
+      end else if (i_w_ready) begin
+        o_w_valid <= 1'b0;
+      end
+      if (w_burst_end) begin
+        w_beat_r  <= '0;
+        w_burst_r <= w_burst_r + 1'b1;
+      end else if (w_load) begin
+        w_beat_r <= w_beat_r + 1'b1;
+      end
+      if (release_buf) begin
+        w_ptr_r   <= w_ptr_r + 1'b1;
+        w_burst_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (w_load) begin
+      o_w_data <= w_data_nxt;
+      o_w_last <= w_burst_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_credit <= 1'b0;
+    end else begin
+      o_credit <= release_buf;
+    end
+  end
+
+  // Buffer states
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_ptr_r <= '0;
+      for (int b = 0; b < NUM_BUFFERS; b++) begin
+        state_r[b]   <= BUF_FREE;
+        drop_r[b]    <= 1'b0;
+        planned_r[b] <= '0;
+        aw_done_r[b] <= 1'b0;
+      end
+    end else begin
+      if (band_end) begin
+        fill_ptr_r <= fill_ptr_r + 1'b1;
+      end
+      for (int b = 0; b < NUM_BUFFERS; b++) begin
+        if (i_abort_valid && state_r[b] != BUF_FREE && tag_r[b] == i_abort_tag) begin
+          drop_r[b] <= 1'b1;
+        end
+        if (band_start && fill_ptr_r == buf_idx_t'(b)) begin
+          state_r[b] <= BUF_FILL;
+          drop_r[b]  <= start_dropped;
+        end
+        if (band_end && fill_ptr_r == buf_idx_t'(b)) begin
+          state_r[b] <= BUF_READY;
+        end
+        if (aw_ptr_r == buf_idx_t'(b)) begin
+          if (aw_present) begin
+            planned_r[b] <= planned_r[b] + 1'b1;
+          end
+          if (aw_skip || (aw_present && aw_last_burst)) begin
+            aw_done_r[b] <= 1'b1;
+          end
+        end
+        if (release_buf && w_ptr_r == buf_idx_t'(b)) begin
+          state_r[b]   <= BUF_FREE;
+          planned_r[b] <= '0;
+          aw_done_r[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (band_start) begin
+      tag_r[fill_ptr_r]  <= band_tag;
+      last_r[fill_ptr_r] <= f2_ctx_r.band.last;
+      addr_r[fill_ptr_r] <= f2_addr_r;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  if (BAND_BEATS * BEAT_BYTES != BAND_BYTES || BAND_BURSTS * BURST_LEN != BAND_BEATS) begin
+    : g_bad_geometry
+    $error("cbf_out: a band must be a whole number of equal bursts");
+  end
+  if (ABORT_HOLD < 1) begin : g_bad_hold
+    $error("cbf_out: ABORT_HOLD must be at least one cycle");
+  end
+  if (BAND_BYTES > BASE_ALIGN || NUM_PAIRS < 2) begin : g_bad_band
+    $error("cbf_out: unsupported band size");
+  end
+
+  int buffers_used;
+
+  always_comb begin
+    buffers_used = 0;
+    for (int b = 0; b < NUM_BUFFERS; b++) begin
+      if (state_r[b] != BUF_FREE) buffers_used++;
+    end
+  end
+
+  // Request interface: valid holds and payload is stable until accepted
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_aw_valid && !i_aw_ready |=> o_aw_valid && $stable(
+      o_aw_addr
+  ) && $stable(
+      o_aw_tag
+  ) && $stable(
+      o_aw_final
+  ) && $stable(
+      o_aw_len
+  ))
+  else $error("cbf_out: AW request changed before it was accepted");
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_w_valid && !i_w_ready |=> o_w_valid && $stable(
+      o_w_data
+  ) && $stable(
+      o_w_last
+  ))
+  else $error("cbf_out: W beat changed before it was accepted");
+
+  // Bursts are aligned to their size, so none crosses 4 KiB
+  a_aw_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_aw_valid |-> o_aw_addr % AXI_ADDR_W'(BURST_BYTES) == '0)
+  else $error("cbf_out: burst at %h is not aligned to %0d bytes", o_aw_addr, BURST_BYTES);
+
+  // W beats never run ahead of their AW
+  a_w_after_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_start |-> aw_pending_r != '0)
+  else $error("cbf_out: W burst started before its AW was accepted");
+
+  a_pending_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(aw_pending_r) <= NUM_BUFFERS * BAND_BURSTS)
+  else $error("cbf_out: %0d accepted bursts without W beats", aw_pending_r);
+
+  // Bands arrive whole, in pair order, into a free buffer
+  a_band_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !i_ctx.final_cycle |=> i_valid && i_ctx.pair == $past(
+      i_ctx.pair
+  ) + 1'b1 && i_ctx.band == $past(
+      i_ctx.band
+  ))
+  else $error("cbf_out: band interrupted after pair %0d", $past(i_ctx.pair));
+
+  a_band_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> (i_ctx.first == (i_ctx.pair == '0)) &&
+      (i_ctx.final_cycle == (int'(i_ctx.pair) == NUM_PAIRS - 1)))
+  else $error("cbf_out: first or final flag out of place at pair %0d", i_ctx.pair);
+
+  a_credit_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      band_start |-> state_r[fill_ptr_r] == BUF_FREE)
+  else $error("cbf_out: band arrived without a free band buffer");
+
+  a_fill_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      f2_valid_r && !f2_ctx_r.first |-> state_r[fill_ptr_r] == BUF_FILL)
+  else $error("cbf_out: beat written outside a filling buffer");
+
+  // Image rows and bases keep every band aligned to its size
+  a_band_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_ctx.first |-> int'(i_ctx.band.img_row) % NUM_DEPTHS == 0 &&
+      in_base[$clog2(
+      BASE_ALIGN
+  )-1:0] == '0)
+  else $error("cbf_out: band at image row %0d or base %h not aligned", i_ctx.band.img_row, in_base);
+
+  a_release_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_buf |-> buffers_used > 0)
+  else $error("cbf_out: credit returned with no buffer in use");
+
+  a_w_in_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_in_burst |-> state_r[w_ptr_r] == BUF_READY)
+  else $error("cbf_out: burst in progress from a buffer that is not full");
+`endif
+
+endmodule
