@@ -10,3 +10,4 @@ cbf_sum_net.sv
 cbf_compound.sv
 cbf_out_buf.sv
 cbf_out.sv
+cbf_regs.sv

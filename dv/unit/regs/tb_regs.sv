@@ -1,0 +1,616 @@
+// Register file testbench: directed and random APB traffic, events and resets, checked
+// every cycle by the register model
+
+module tb_regs;
+  import cbf_pkg::*;
+
+  localparam int NC = NUM_CHANNELS;
+  localparam int COUNT_W = 16;
+  localparam int RING_W = 16;
+  localparam int MASK_WORDS = (NC + 31) / 32;
+  localparam int NUM_COEFS = NUM_PHASES * NUM_TAPS;
+  localparam int NUM_COUNTERS = 16;
+  localparam int PERF_CYCLES = 10;
+  localparam int CLOCK_HALF = 1042;
+  localparam int WRAP_CYCLES = 65600;
+  localparam int TIMEOUT_CYCLES = 400000;
+
+  // Counters fed by a one-bit pulse; the others take a count
+  localparam logic [NUM_COUNTERS-1:0] PULSE_COUNTER = 16'b1111_1111_0000_1001;
+
+  // Register model and checker
+  import "DPI-C" function void regs_init(
+    input int num_channels,
+    input int num_depths
+  );
+  import "DPI-C" function void regs_cycle(
+    input int rst_n,
+    input int psel,
+    input int penable,
+    input int pwrite,
+    input int paddr,
+    input int pwdata,
+    input int pstrb,
+    input int prdata,
+    input int pready,
+    input int pslverr,
+    input int irq,
+    input int controls,
+    input int status_in,
+    input int irq_set,
+    input int desc_head,
+    input int cpl_head,
+    input int inc[],
+    input int epoch,
+    input int epoch_start,
+    input int ring[],
+    input int acq_length,
+    input int offset[],
+    input int mask[],
+    input int eq[],
+    input int epoch_coef[]
+  );
+  import "DPI-C" function int regs_errors();
+  import "DPI-C" function int regs_finish();
+
+  // One APB transfer as queued by a test sequence
+  typedef struct {
+    logic        write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    int          gap;         // idle cycles before the setup phase
+    int          setup_inc;   // counter incremented in the setup cycle, or -1
+    int          access_irq;  // interrupt events forced in the access cycle, or -1
+  } xfer_t;
+
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     psel;
+  logic                                     penable;
+  logic                                     pwrite;
+  logic    [  APB_ADDR_W-1:0]               paddr;
+  logic    [  APB_DATA_W-1:0]               pwdata;
+  logic    [             3:0]               pstrb;
+  logic    [             2:0]               pprot;
+  logic    [  APB_DATA_W-1:0]               prdata;
+  logic                                     pready;
+  logic                                     pslverr;
+  logic                                     irq;
+  logic                                     enable;
+  logic                                     arm;
+  logic                                     disarm;
+  logic                                     resume;
+  logic                                     armed;
+  logic                                     arming;
+  logic                                     halted;
+  logic    [             2:0]               halt_cause;
+  logic                                     busy;
+  logic    [      RING_W-1:0]               desc_head;
+  logic    [      RING_W-1:0]               cpl_head;
+  logic    [             4:0]               irq_set;
+  logic    [     COUNT_W-1:0]               count_inc   [NUM_COUNTERS];
+  addr_t                                    acq_base;
+  addr_t                                    desc_base;
+  logic    [      RING_W-1:0]               desc_size;
+  logic    [      RING_W-1:0]               desc_tail;
+  addr_t                                    cpl_base;
+  logic    [      RING_W-1:0]               cpl_size;
+  logic    [      RING_W-1:0]               cpl_tail;
+  logic    [       LEN_W-1:0]               acq_length;
+  sample_t [          NC-1:0]               offset;
+  logic    [          NC-1:0]               mask;
+  coef_t   [NUM_EQ_COEFS-1:0]               eq_coef;
+  logic                                     epoch_start;
+  logic    [             7:0]               epoch;
+  coef_t   [  NUM_PHASES-1:0][NUM_TAPS-1:0] epoch_coef;
+
+  cbf_regs #(
+      .COUNT_W(COUNT_W)
+  ) u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_psel           (psel),
+      .i_penable        (penable),
+      .i_pwrite         (pwrite),
+      .i_paddr          (paddr),
+      .i_pwdata         (pwdata),
+      .i_pstrb          (pstrb),
+      .i_pprot          (pprot),
+      .o_prdata         (prdata),
+      .o_pready         (pready),
+      .o_pslverr        (pslverr),
+      .o_irq            (irq),
+      .o_enable         (enable),
+      .o_arm            (arm),
+      .o_disarm         (disarm),
+      .o_resume         (resume),
+      .i_armed          (armed),
+      .i_arming         (arming),
+      .i_halted         (halted),
+      .i_halt_cause     (halt_cause),
+      .i_busy           (busy),
+      .i_desc_head      (desc_head),
+      .i_cpl_head       (cpl_head),
+      .i_irq_record     (irq_set[0]),
+      .i_irq_halt       (irq_set[1]),
+      .i_irq_drop       (irq_set[2]),
+      .i_irq_discard    (irq_set[3]),
+      .i_irq_error      (irq_set[4]),
+      .i_cnt_captured   (count_inc[0][0]),
+      .i_cnt_drop_ring  (count_inc[1]),
+      .i_cnt_drop_fifo  (count_inc[2]),
+      .i_cnt_write_err  (count_inc[3][0]),
+      .i_cnt_discarded  (count_inc[4]),
+      .i_cnt_ignored    (count_inc[5]),
+      .i_cnt_capture_sat(count_inc[6]),
+      .i_cnt_out_sat    (count_inc[7]),
+      .i_cnt_ensembles  (count_inc[8][0]),
+      .i_cnt_aborted    (count_inc[9][0]),
+      .i_perf_busy      (count_inc[11][0]),
+      .i_perf_starved   (count_inc[12][0]),
+      .i_perf_angles    (count_inc[13][0]),
+      .i_perf_stall_rows(count_inc[14][0]),
+      .i_perf_stall_out (count_inc[15][0]),
+      .o_acq_base       (acq_base),
+      .o_desc_base      (desc_base),
+      .o_desc_size      (desc_size),
+      .o_desc_tail      (desc_tail),
+      .o_cpl_base       (cpl_base),
+      .o_cpl_size       (cpl_size),
+      .o_cpl_tail       (cpl_tail),
+      .o_acq_length     (acq_length),
+      .o_offset         (offset),
+      .o_mask           (mask),
+      .o_eq_coef        (eq_coef),
+      .o_epoch_start    (epoch_start),
+      .o_epoch          (epoch),
+      .o_epoch_coef     (epoch_coef)
+  );
+
+  // Clock
+  initial clk = 1'b0;
+  always #(CLOCK_HALF) clk = ~clk;
+
+  // Stimulus settings
+  xfer_t queue[$];
+  int    reset_request;
+  int    event_percent;
+  bit    events_on;
+  bit    wrap_mode;
+
+  // Driver state
+  typedef enum {
+    STAGE_NONE,
+    STAGE_GAP,
+    STAGE_SETUP,
+    STAGE_ACCESS
+  } stage_e;
+  stage_e stage;
+  xfer_t  cur;
+  int     gap_left;
+  int     reset_left;
+
+  function automatic logic [COUNT_W-1:0] random_count(int k);
+    int pick;
+    if (wrap_mode && !PULSE_COUNTER[k] && k != PERF_CYCLES) return '1;
+    if (!events_on || $urandom_range(99) >= event_percent || k == PERF_CYCLES) return '0;
+    if (PULSE_COUNTER[k]) return COUNT_W'(1);
+    pick = $urandom_range(3);
+    case (pick)
+      0: return COUNT_W'($urandom_range(1, 3));
+      1: return COUNT_W'($urandom_range(1, 64));
+      2: return COUNT_W'($urandom);
+      default: return '1;
+    endcase
+  endfunction
+
+  // Events, status inputs and the APB manager, all driven from one process. The
+  // driver's own state takes blocking assignments, so later steps of the same edge see it.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    // Events of the next cycle
+    irq_set <= (events_on && $urandom_range(99) < event_percent) ? 5'($urandom) : 5'd0;
+    for (int k = 0; k < NUM_COUNTERS; k++) count_inc[k] <= random_count(k);
+    if ($urandom_range(99) < 5) begin
+      halted     <= 1'($urandom);
+      halt_cause <= 3'($urandom);
+      busy       <= 1'($urandom);
+    end
+    if ($urandom_range(99) < 5) desc_head <= RING_W'($urandom);
+    if ($urandom_range(99) < 5) cpl_head <= RING_W'($urandom);
+
+    // Reset
+    if (reset_request > 0) begin
+      reset_left    = reset_request;
+      reset_request = 0;
+    end
+    if (reset_left > 0) begin
+      reset_left--;
+      rst_n   <= 1'b0;
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      stage = STAGE_NONE;
+    end else begin
+      rst_n <= 1'b1;
+
+      // A transfer completes in an access cycle with PREADY
+      if (stage == STAGE_ACCESS && pready) stage = STAGE_NONE;
+      if (stage == STAGE_SETUP) begin
+        penable <= 1'b1;
+        stage = STAGE_ACCESS;
+        if (cur.access_irq >= 0) irq_set <= 5'(cur.access_irq);
+      end
+      if (stage == STAGE_NONE && queue.size() > 0) begin
+        cur      = queue.pop_front();
+        gap_left = cur.gap;
+        stage    = STAGE_GAP;
+      end
+      if (stage == STAGE_GAP && gap_left == 0) begin
+        psel    <= 1'b1;
+        penable <= 1'b0;
+        pwrite  <= cur.write;
+        paddr   <= cur.addr;
+        pwdata  <= cur.write ? cur.data : 32'($urandom);
+        pstrb   <= cur.write ? cur.strb : 4'($urandom);
+        pprot   <= 3'($urandom);
+        stage = STAGE_SETUP;
+        if (cur.setup_inc >= 0) count_inc[cur.setup_inc] <= PULSE_COUNTER[cur.setup_inc] ? 1 : 7;
+      end else if (stage == STAGE_GAP || stage == STAGE_NONE) begin
+        // Idle: PENABLE and the buses may be anything while PSEL is low
+        if (stage == STAGE_GAP) gap_left--;
+        psel    <= 1'b0;
+        penable <= 1'($urandom);
+        pwrite  <= 1'($urandom);
+        paddr   <= APB_ADDR_W'($urandom);
+        pwdata  <= 32'($urandom);
+        pstrb   <= 4'($urandom);
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Capture stand-in: arming takes a few cycles, DISARM ends it at once
+  int arm_timer;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arming    <= 1'b0;
+      armed     <= 1'b0;
+      arm_timer <= 0;
+    end else if (arm && !arming) begin
+      arming    <= 1'b1;
+      armed     <= 1'b0;
+      arm_timer <= $urandom_range(2, 12);
+    end else if (disarm) begin
+      arming <= 1'b0;
+      armed  <= 1'b0;
+    end else if (arming) begin
+      if (arm_timer == 0) begin
+        arming <= 1'b0;
+        armed  <= 1'b1;
+      end else begin
+        arm_timer <= arm_timer - 1;
+      end
+    end
+  end
+
+  // Monitor: every cycle goes to the checker
+  int inc_int[NUM_COUNTERS];
+  int ring_int[10];
+  int offset_int[NC];
+  int mask_int[MASK_WORDS];
+  int eq_int[NUM_EQ_COEFS];
+  int coef_int[NUM_COEFS];
+  logic [MASK_WORDS*32-1:0] mask_padded;
+
+  // The arrays are filled and handed over in the same step, hence blocking assignments.
+  /* verilator lint_off BLKSEQ */
+  always @(negedge clk) begin
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      inc_int[k] = PULSE_COUNTER[k] ? int'(count_inc[k][0]) : int'(count_inc[k]);
+    end
+    ring_int[0] = int'(acq_base[31:0]);
+    ring_int[1] = int'(acq_base[AXI_ADDR_W-1:32]);
+    ring_int[2] = int'(desc_base[31:0]);
+    ring_int[3] = int'(desc_base[AXI_ADDR_W-1:32]);
+    ring_int[4] = int'(desc_size);
+    ring_int[5] = int'(desc_tail);
+    ring_int[6] = int'(cpl_base[31:0]);
+    ring_int[7] = int'(cpl_base[AXI_ADDR_W-1:32]);
+    ring_int[8] = int'(cpl_size);
+    ring_int[9] = int'(cpl_tail);
+    for (int c = 0; c < NC; c++) offset_int[c] = int'(unsigned'(offset[c]));
+    mask_padded = '0;
+    mask_padded[NC-1:0] = mask;
+    for (int w = 0; w < MASK_WORDS; w++) mask_int[w] = int'(mask_padded[32*w+:32]);
+    for (int k = 0; k < NUM_EQ_COEFS; k++) eq_int[k] = int'(unsigned'(eq_coef[k]));
+    for (int k = 0; k < NUM_COEFS; k++) coef_int[k] = int'(unsigned'(epoch_coef[k/4][k%4]));
+    regs_cycle(int'(rst_n), int'(psel), int'(penable), int'(pwrite), int'(paddr), int'(pwdata),
+               int'(pstrb), int'(prdata), int'(pready), int'(pslverr), int'(irq), int'({
+               resume, disarm, arm, enable}), int'({busy, halt_cause, halted, arming, armed}),
+               int'(irq_set), int'(desc_head), int'(cpl_head), inc_int, int'(epoch),
+               int'(epoch_start), ring_int, int'(acq_length), offset_int, mask_int, eq_int,
+               coef_int);
+    if (regs_errors() != 0) $fatal(1, "tb_regs: FAIL");
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Sequence helpers
+  function automatic xfer_t make(logic write, int addr, int data, int strb = 'hF, int gap = 0);
+    xfer_t t;
+    t.write      = write;
+    t.addr       = 12'(addr);
+    t.data       = 32'(data);
+    t.strb       = 4'(strb);
+    t.gap        = gap;
+    t.setup_inc  = -1;
+    t.access_irq = -1;
+    return t;
+  endfunction
+
+  task automatic wr(int addr, int data, int strb = 'hF, int gap = 0);
+    queue.push_back(make(1'b1, addr, data, strb, gap));
+  endtask
+
+  task automatic rd(int addr, int gap = 0);
+    queue.push_back(make(1'b0, addr, 0, 'hF, gap));
+  endtask
+
+  task automatic drain();
+    while (queue.size() > 0 || stage != STAGE_NONE) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic reset_now(int cycles);
+    reset_request = cycles;
+    @(posedge clk);
+    while (reset_left > 0) @(posedge clk);
+  endtask
+
+  // Unmapped word addresses of this build
+  function automatic int hole_addr();
+    case ($urandom_range(
+        9
+    ))
+      0: return 'h01C;
+      1: return 'h03C;
+      2: return 'h054 + 4 * $urandom_range(2);
+      3: return 'h088 + 4 * $urandom_range(1);
+      4: return 'h0A8 + 4 * $urandom_range(21);
+      5: return (NC < 128) ? 'h100 + 4 * $urandom_range(NC, 127) : 'h30C;
+      6: return 'h300 + 4 * $urandom_range(MASK_WORDS, 3);
+      7: return 'h31C + 4 * $urandom_range(56);
+      8: return 'h500 + 4 * $urandom_range(703);
+      default: return (NC < 128) ? 'h200 + 4 * $urandom_range(63) : 'h3FC;
+    endcase
+  endfunction
+
+  function automatic int fixed_addr();
+    int fixed[] = '{
+        'h000,
+        'h004,
+        'h008,
+        'h00C,
+        'h010,
+        'h014,
+        'h018,
+        'h020,
+        'h024,
+        'h028,
+        'h02C,
+        'h030,
+        'h034,
+        'h038,
+        'h040,
+        'h044,
+        'h048,
+        'h04C,
+        'h050
+    };
+    if ($urandom_range(2) == 0) begin
+      return ($urandom_range(1) == 0) ? 'h060 + 4 * $urandom_range(9) :
+          'h090 + 4 * $urandom_range(5);
+    end
+    return fixed[$urandom_range(fixed.size()-1)];
+  endfunction
+
+  function automatic int random_addr();
+    int a;
+    int r = $urandom_range(99);
+    if (r < 35) a = fixed_addr();
+    else if (r < 50) a = 'h100 + 4 * $urandom_range(NC - 1);
+    else if (r < 55) a = 'h300 + 4 * $urandom_range(MASK_WORDS - 1);
+    else if (r < 60) a = 'h310 + 4 * $urandom_range(2);
+    else if (r < 78) a = 'h400 + 4 * $urandom_range(NUM_COEFS - 1);
+    else if (r < 92) a = hole_addr();
+    else a = $urandom_range('hFFC);
+    if ($urandom_range(7) == 0) a = a | $urandom_range(3);
+    return a;
+  endfunction
+
+  function automatic int random_data(int addr);
+    int d = $urandom;
+    // Keep ARM and DISARM from flooding CTRL writes
+    if ((addr & 'hFFC) == 'h008 && $urandom_range(1) == 0) d = d & ~32'h6;
+    return d;
+  endfunction
+
+  task automatic random_transfers(int count, int max_gap);
+    for (int i = 0; i < count; i++) begin
+      int a = random_addr();
+      int g = ($urandom_range(2) == 0) ? 0 : $urandom_range(max_gap);
+      if ($urandom_range(1) == 0) begin
+        rd(a, g);
+      end else begin
+        wr(a, random_data(a), ($urandom_range(4) == 0) ? $urandom_range(15) : 'hF, g);
+      end
+      if (queue.size() > 16) @(posedge clk);
+    end
+  endtask
+
+  // Test sequence
+  initial begin
+    int counter_addr[NUM_COUNTERS];
+    int values[$];
+    xfer_t t;
+
+    reset_request = 0;
+    event_percent = 30;
+    events_on = 1'b1;
+    wrap_mode = 1'b0;
+    stage = STAGE_NONE;
+    gap_left = 0;
+    reset_left = 0;
+    rst_n   = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
+    irq_set = '0;
+    halted  = 1'b0;
+    halt_cause = '0;
+    busy    = 1'b0;
+    desc_head = '0;
+    cpl_head = '0;
+    for (int k = 0; k < NUM_COUNTERS; k++) count_inc[k] = '0;
+    for (int k = 0; k < 10; k++) counter_addr[k] = 'h060 + 4 * k;
+    for (int k = 10; k < NUM_COUNTERS; k++) counter_addr[k] = 'h090 + 4 * (k - 10);
+    regs_init(NUM_CHANNELS, NUM_DEPTHS);
+    reset_now(6);
+
+    // Reset values and decode of every word, then write every word and read it back
+    events_on = 1'b0;
+    for (int a = 0; a < 'h1000; a += 4) rd(a, $urandom_range(1));
+    drain();
+    for (int a = 0; a < 'h1000; a += 4) begin
+      if (a != 'h008) wr(a, $urandom, 'hF, $urandom_range(1));
+    end
+    for (int a = 0; a < 'h1000; a += 4) rd(a);
+    drain();
+
+    // Strobes: only all four write
+    for (int s = 0; s < 16; s++) begin
+      wr('h400 + 4 * s, $urandom, s);
+      wr('h030, $urandom, s);
+      rd('h400 + 4 * s);
+      rd('h030);
+    end
+    drain();
+
+    // Read-only registers ignore writes, unmapped addresses answer with an error
+    foreach (counter_addr[k]) wr(counter_addr[k], $urandom);
+    wr('h000, $urandom);
+    wr('h004, $urandom);
+    wr('h00C, $urandom);
+    wr('h034, $urandom);
+    wr('h04C, $urandom);
+    for (int i = 0; i < 40; i++) begin
+      if ($urandom_range(1) == 0) rd(hole_addr(), $urandom_range(2));
+      else wr(hole_addr(), $urandom, $urandom_range(15), $urandom_range(2));
+    end
+    rd('h000);
+    rd('h004);
+    drain();
+
+    // Interrupt: W1C against a set of the same bit in the same cycle
+    events_on = 1'b1;
+    event_percent = 20;
+    wr('h014, 'h1F);
+    for (int i = 0; i < 40; i++) begin
+      t = make(1'b1, 'h010, $urandom_range(31), 'hF, $urandom_range(3));
+      t.access_irq = (i % 2 == 0) ? 'h1F : $urandom_range(31);
+      queue.push_back(t);
+      rd('h010);
+    end
+    wr('h014, 'h00);
+    rd('h010);
+    drain();
+
+    // Counters read in the cycle of an increment
+    for (int i = 0; i < 64; i++) begin
+      automatic int k = $urandom_range(NUM_COUNTERS - 1);
+      t = make(1'b0, counter_addr[k], 0, 'hF, $urandom_range(2));
+      if (k != PERF_CYCLES) t.setup_inc = k;
+      queue.push_back(t);
+    end
+    wr('h008, 'h1);
+    for (int i = 0; i < 8; i++) rd('h090, $urandom_range(3));
+    drain();
+
+    // Epoch set: coefficients taken at an accepted ARM, later writes stay in the registers
+    events_on = 1'b0;
+    for (int k = 0; k < NUM_COEFS; k++) wr('h400 + 4 * k, $urandom);
+    wr('h008, 'h3);
+    for (int k = 0; k < NUM_COEFS; k++) wr('h400 + 4 * k, $urandom, 'hF, $urandom_range(1));
+    for (int k = 0; k < NUM_COEFS; k++) rd('h400 + 4 * k);
+    rd('h00C);
+    wr('h008, 'h3);
+    wr('h008, 'h3);
+    rd('h00C);
+    repeat (30) rd('h00C, 1);
+    wr('h008, 'h7);
+    rd('h00C);
+    wr('h008, 'h4, 'hF, 4);
+    wr('h008, 'h6, 'hF, 20);
+    wr('h008, 'h8, 'hF, 20);
+    wr('h008, 'h1, 'hF, 20);
+    drain();
+
+    // ARM and DISARM at random distances from an arming in progress
+    for (int i = 0; i < 40; i++) begin
+      for (int k = 0; k < 4; k++) wr('h400 + 4 * $urandom_range(NUM_COEFS - 1), $urandom);
+      wr('h008, ($urandom_range(3) == 0) ? 'h7 : 'h3, 'hF, $urandom_range(12));
+      if ($urandom_range(1) == 0) wr('h008, 'h3, 'hF, $urandom_range(3));
+      if ($urandom_range(2) == 0) wr('h008, 'h5, 'hF, $urandom_range(8));
+      rd('h00C, $urandom_range(6));
+    end
+    drain();
+
+    // Resets in the middle of traffic, each followed by a setup in its first cycle out
+    events_on = 1'b1;
+    for (int i = 0; i < 24; i++) begin
+      random_transfers($urandom_range(5, 30), 2);
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      queue.delete();
+      reset_request = $urandom_range(4, 9);
+      @(posedge clk);
+      t = ($urandom_range(1) == 0) ? make(1'b0, random_addr(), 0) :
+          make(1'b1, 'h400 + 4 * $urandom_range(63), $urandom);
+      queue.push_back(t);
+      while (reset_left > 0) @(posedge clk);
+      drain();
+    end
+
+    // Random traffic
+    for (int round = 0; round < 6; round++) begin
+      event_percent = (round % 2 == 0) ? 10 : 60;
+      random_transfers(1500, (round < 3) ? 0 : 4);
+      drain();
+    end
+
+    // Counters that take a count run past 2^32
+    wrap_mode = 1'b1;
+    for (int i = 0; i < WRAP_CYCLES / 48; i++) begin
+      automatic int k = $urandom_range(NUM_COUNTERS - 1);
+      rd(counter_addr[k], 60);
+    end
+    drain();
+    wrap_mode = 1'b0;
+    foreach (counter_addr[k]) rd(counter_addr[k]);
+    drain();
+
+    if (regs_finish() != 0) $fatal(1, "tb_regs: FAIL");
+    $display("tb_regs: PASS");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(longint'(TIMEOUT_CYCLES) * CLOCK_HALF * 2);
+    $fatal(1, "tb_regs: timeout");
+  end
+
+endmodule
