@@ -106,7 +106,12 @@ The window controller keeps three pointers in position space: released (the olde
 position still needed), reserved (the next to fetch into) and landed (the next whose
 data has not arrived). A 4-row read is issued only if it fits below released + 512,
 a band is issued only when its highest needed position is below landed, and a band
-releases its low position after its last buffer read. Reads return in order on one
+releases its low position after its last buffer read. Released then moves to the low
+of the oldest band still in flight, or, with none in flight, to the low of the band
+presented next, never beyond landed. It must not jump to reserved, because the next
+band of the same segment may already need rows that have landed. The scheduler
+therefore presents each band to the window controller as soon as its positions are
+known, before it has a credit or a delay table. Reads return in order on one
 AXI ID, so the buffer itself is the landing space and no read data buffer is needed.
 
 A band's range comes from the same arithmetic as the delay generator. The minimum
@@ -349,6 +354,14 @@ port). They meet at three handshakes.
    * - ``epoch_end`` (valid, epoch, ``T``)
      - capture writer to descriptor engine
      - the frame side closed an epoch after ``T`` starts
+
+Epoch changes travel in the same ticket stream, so every action on the acquisition
+ring happens in descriptor order. Once the descriptor engine has handed out every
+ticket of an ended epoch, it sends an ``ENS_EPOCH`` ticket carrying that epoch and
+its ``T``. The scheduler then discards the epoch's leftover ready slots (counted in
+``CNT_DISCARDED``) and moves the ring's cursor to sequence 0 of the next epoch,
+``T`` slots on. An ``ENS_EPOCH`` ticket gets no ``done`` and no record. After core
+reset the block is in epoch 0, disarmed, and the first arming ends it with ``T`` = 0.
 
 The scheduler takes a ticket only when it can start it. For ``ENS_RUN`` it waits
 until every acquisition of the ensemble is ready or known dropped, claims the

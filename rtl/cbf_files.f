@@ -11,3 +11,5 @@ cbf_compound.sv
 cbf_out_buf.sv
 cbf_out.sv
 cbf_regs.sv
+cbf_window_ctrl.sv
+cbf_acq_ring.sv

@@ -156,8 +156,16 @@ package cbf_pkg;
   typedef enum logic [1:0] {
     ENS_RUN  = 2'd0,  // beamform it
     ENS_SKIP = 2'd1,  // invalid descriptor: take and free its acquisitions
-    ENS_CUT  = 2'd2   // its epoch ended early: free those numbered below the limit
+    ENS_CUT  = 2'd2,  // its epoch ended early: free those numbered below the limit
+    ENS_EPOCH = 2'd3  // no ensemble: discard the ended epoch's leftovers, move to the next
   } ens_kind_e;
+
+  // Slot status kept by the acquisition ring
+  typedef enum logic [1:0] {
+    SLOT_OK        = 2'd0,
+    SLOT_DROPPED   = 2'd1,
+    SLOT_WRITE_ERR = 2'd2
+  } slot_status_e;
 
   localparam int SEQ_W = 16;
   localparam int EPOCH_W = 8;
@@ -237,7 +245,7 @@ package cbf_pkg;
     logic [SEQ_W-1:0] seq0;
     logic [ANGLE_W:0] num_angles;
     ens_kind_e kind;
-    logic [SEQ_W-1:0] seq_limit;  // ENS_CUT: first number not captured
+    logic [SEQ_W-1:0] seq_limit;  // ENS_CUT, ENS_EPOCH: starts seen by the ended epoch (T)
   } ticket_t;
 
   // Scheduler's report of an ensemble that has left the array

@@ -1,0 +1,1 @@
+tb_acq_ring.sv

@@ -1,0 +1,1 @@
+tb_window_ctrl.sv
