@@ -52,7 +52,9 @@ or says that it is not written yet.
      - medium
      - The descriptor check bounds the aligned band span to 512 positions, and the
        window controller's progress is proven.
-     - not yet written
+     - ``window_ctrl`` unit test (169 bands at an aligned span of exactly 512 run
+       to completion) and its proof (``formal/window_ctrl.sby``, unbounded by
+       PDR); the descriptor rejection just over the bound is not yet tested
    * - 6
      - Unclipped band ranges. The last 13 bands of a 2,560-row angle need rows past
        the acquisition that are never fetched, so the last ensemble of a run never
@@ -74,7 +76,9 @@ or says that it is not written yet.
        about 10 cycles and single-angle ensembles miss the cycle target.
      - medium
      - Four band buffers.
-     - not yet written
+     - ``out`` unit test: at 70% random write-ready the full build never waited
+       for a credit; the single-angle cycle target at the top level is not yet
+       measured
    * - 9
      - Phase-by-phase 4-tap filter design leaves an error common to every channel
        of about -32 dB, and a joint design only about -38 dB, short of 40 dB.
@@ -82,21 +86,24 @@ or says that it is not written yet.
      - The reference is ideal band-limited interpolation, capture gains a shared
        5-tap equalizer designed jointly with the phase sets, and the budget is
        computed before the datapath is fixed.
-     - ``make accuracy``
+     - ``make accuracy``; the 40 dB target is missed (see the accuracy document)
    * - 10
      - A truncating square root biases every channel by -1/64 sample, a pure time
        shift worth about -32 dB.
      - high
      - Three extra digits and rounding to nearest. Bias at most 1/512 and error at
        most 1/128 sample.
-     - not yet written (square-root unit test)
+     - ``delay_sqrt`` unit test: every row with every offset for several ``k``,
+       plus random operands, exact against the contract; bias and maximum error
+       asserted
    * - 11
      - A transmit delay accumulated over 4,095 rows in a 24-bit add keeps 12
        fraction bits and drifts by up to 0.5 sample.
      - high
      - 23 fraction bits, exact integer accumulation re-seeded every band from a
        per-row product, adds split at 24 bits with a registered carry.
-     - not yet written (delay generator unit test)
+     - ``delay_gen`` unit test: every base and ring entry of bands up to row 4,095
+       at 20 degrees, ``k`` = 4 and 8, against the reference model
    * - 12
      - An ensemble that writes no image has nothing to trigger its record, so
        records overtake each other or never appear.
