@@ -13,3 +13,7 @@ cbf_out.sv
 cbf_regs.sv
 cbf_window_ctrl.sv
 cbf_acq_ring.sv
+cbf_ram_flop.sv
+cbf_chbuf.sv
+cbf_interp_slice.sv
+cbf_interp_array.sv

@@ -1,0 +1,1 @@
+tb_interp_slice.sv

@@ -1,0 +1,485 @@
+// Interpolation array test: every slice and depth against the model's delay, filter
+// and apodization, with a channel buffer model of fixed content per segment
+
+module tb_interp_slice;
+  import cbf_pkg::*;
+
+  localparam int LATENCY = 9;
+  localparam int RD_LATENCY = 2;
+  localparam int BEATS = (NUM_CHANNELS > 16) ? 8_000 : 24_000;
+  localparam int SEGMENTS = 12;
+  localparam int BANDS_PER_SEGMENT = (BEATS / SEGMENTS + NUM_PAIRS - 1) / NUM_PAIRS;
+  localparam int SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
+  localparam int SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
+  localparam int COEF_MAX = (1 << (COEF_W - 1)) - 1;
+  localparam int COEF_MIN = -(1 << (COEF_W - 1));
+  localparam int WEIGHT_MAX = (1 << APOD_W) - 1;
+  localparam int STEP_MAX = 1 << (RX_FRAC - 1);  // half a sample per row
+
+  // Extremes of the chain: four taps of -8192 times -2048, or 8191 times -2048,
+  // weighted by 1023
+  localparam int INTERP_TOP = 65536;
+  localparam int INTERP_BOTTOM = -65528;
+  localparam int CONTRIB_TOP = 130944;
+  localparam int CONTRIB_BOTTOM = -130928;
+
+  import "DPI-C" function int tb_t16(
+    input int base,
+    input int rx
+  );
+  import "DPI-C" function int tb_interp(
+    input int s0,
+    input int s1,
+    input int s2,
+    input int s3,
+    input int h0,
+    input int h1,
+    input int h2,
+    input int h3
+  );
+  import "DPI-C" function int tb_contrib(
+    input int y,
+    input int w
+  );
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Device under test
+  logic                                                          in_valid = 1'b0;
+  beat_ctx_t                                                     in_ctx = '0;
+  base_t      [  NUM_DEPTHS-1:0][             1:0]               in_base = '0;
+  dly_entry_t [    APERTURE-1:0][  NUM_DEPTHS-1:0]               in_ring = '0;
+  coef_t      [             1:0][  NUM_PHASES-1:0][NUM_TAPS-1:0] coef = '0;
+  logic                                                          rd_valid;
+  block_t     [NUM_CHANNELS-1:0]                                 rd_block;
+  sample_t    [NUM_CHANNELS-1:0][  BUF_WINDOW-1:0]               rd_data;
+  logic                                                          out_valid;
+  beat_ctx_t                                                     out_ctx;
+  contrib_t   [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0]               out_contrib;
+  col_sel_e   [NUM_CHANNELS-1:0]                                 out_sel;
+  logic                                                          read_done;
+
+  cbf_interp_array u_dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_valid    (in_valid),
+      .i_ctx      (in_ctx),
+      .i_base     (in_base),
+      .i_ring     (in_ring),
+      .i_coef     (coef),
+      .o_rd_valid (rd_valid),
+      .o_rd_block (rd_block),
+      .i_rd_data  (rd_data),
+      .o_valid    (out_valid),
+      .o_ctx      (out_ctx),
+      .o_contrib  (out_contrib),
+      .o_sel      (out_sel),
+      .o_read_done(read_done)
+  );
+
+  // Channel buffer model, content fixed while beats are in flight
+  sample_t                                    buffer  [NUM_CHANNELS] [BUF_DEPTH];
+  sample_t [NUM_CHANNELS-1:0][BUF_WINDOW-1:0] window_r[  RD_LATENCY];
+
+  always @(posedge clk) begin
+    automatic sample_t [NUM_CHANNELS-1:0][BUF_WINDOW-1:0] window;
+    if (rd_valid) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        for (int i = 0; i < BUF_WINDOW; i++) begin
+          window[ch][i] = buffer[ch][(BUF_BLOCK*int'(rd_block[ch])+i)%BUF_DEPTH];
+        end
+      end
+      window_r[0] <= window;
+    end
+    for (int stage = 1; stage < RD_LATENCY; stage++) window_r[stage] <= window_r[stage-1];
+  end
+
+  assign rd_data = window_r[RD_LATENCY-1];
+
+  // Expected results, in beat order
+  beat_ctx_t                                      exp_ctx_q              [         $];
+  col_sel_e  [NUM_CHANNELS-1:0]                   exp_sel_q              [         $];
+  contrib_t  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] exp_contrib_q          [         $];
+  block_t    [NUM_CHANNELS-1:0]                   exp_block_q            [         $];
+  logic      [NUM_CHANNELS-1:0]                   exp_active_q           [         $];
+  logic                                           exp_final_q            [         $];
+  longint                                         exp_cycle_q            [         $];
+
+  longint                                         cycle = 0;
+  int                                             errors = 0;
+  int                                             beats_checked = 0;
+  int                                             bands_sent = 0;
+  int                                             read_dones = 0;
+  logic                                           last_read_final = 1'b0;
+
+  // Corners that the stimulus must reach
+  int                                             phase_seen             [NUM_PHASES];
+  int                                             taps_read = 0;
+  int                                             taps_before_zero = 0;
+  int                                             taps_past_length = 0;
+  int                                             window_wraps = 0;
+  int                                             widest_span = 0;
+  int                                             contrib_max = 0;
+  int                                             contrib_min = 0;
+  int                                             interp_max = 0;
+  int                                             interp_min = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic col_sel_e column_of(int ch, int pair);
+    int offset = ch - pair;
+    if (offset >= -HALF_APERTURE && offset < HALF_APERTURE) return COL_LOW;
+    if (offset - NUM_PAIRS >= -HALF_APERTURE && offset - NUM_PAIRS < HALF_APERTURE) return COL_HIGH;
+    return COL_IDLE;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic int sample_value(int mode);
+    case (mode)
+      0: return rand_range(SAMPLE_MIN, SAMPLE_MAX);
+      1: return (($urandom % 2) != 0) ? SAMPLE_MIN : SAMPLE_MAX;
+      2: return SAMPLE_MIN;
+      3: return SAMPLE_MAX;
+      default: return rand_range(-64, 64);
+    endcase
+  endfunction
+
+  function automatic int coef_value(int mode);
+    case (mode)
+      0: return rand_range(COEF_MIN, COEF_MAX);
+      1: return (($urandom % 2) != 0) ? COEF_MIN : COEF_MAX;
+      2: return COEF_MIN;
+      3: return COEF_MAX;
+      default: return rand_range(-300, 1100);
+    endcase
+  endfunction
+
+  function automatic int weight_value();
+    int pick = int'($urandom % 8);
+    if (pick < 2) return WEIGHT_MAX;
+    if (pick == 2) return 0;
+    return rand_range(0, WEIGHT_MAX);
+  endfunction
+
+  // Expected result of one beat as driven now
+  function automatic void expect_beat();
+    beat_ctx_t ctx = in_ctx;
+    col_sel_e [NUM_CHANNELS-1:0] sel;
+    contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] contrib;
+    block_t [NUM_CHANNELS-1:0] block;
+    logic [NUM_CHANNELS-1:0] active;
+    int length = int'(ctx.band.length);
+    int pos_off = int'(ctx.band.pos_off);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      int col;
+      int ring = ch % APERTURE;
+      int first_row;
+      int first_pos;
+      int rows[NUM_DEPTHS];
+      sel[ch] = column_of(ch, int'(ctx.pair));
+      active[ch] = sel[ch] != COL_IDLE;
+      block[ch] = '0;
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) contrib[depth][ch] = '0;
+      if (!active[ch]) continue;
+      col = (sel[ch] == COL_HIGH) ? 1 : 0;
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        int t = tb_t16(int'(in_base[depth][col]), int'(in_ring[ring][depth].rx));
+        int n = t >>> 4;
+        int phase = t & 15;
+        int s[NUM_TAPS];
+        int h[NUM_TAPS];
+        int y;
+        int a;
+        rows[depth] = n;
+        phase_seen[phase]++;
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          int row = n - 1 + tap;
+          if (row < 0) begin
+            s[tap] = 0;
+            taps_before_zero++;
+          end else if (row >= length) begin
+            s[tap] = 0;
+            taps_past_length++;
+          end else begin
+            s[tap] = int'(buffer[ch][(row+pos_off)%BUF_DEPTH]);
+            taps_read++;
+          end
+          h[tap] = int'(coef[ctx.band.bank][phase][tap]);
+        end
+        y = tb_interp(s[0], s[1], s[2], s[3], h[0], h[1], h[2], h[3]);
+        a = tb_contrib(y, int'(in_ring[ring][depth].weight));
+        if (y > interp_max) interp_max = y;
+        if (y < interp_min) interp_min = y;
+        if (a > contrib_max) contrib_max = a;
+        if (a < contrib_min) contrib_min = a;
+        contrib[depth][ch] = contrib_t'(a);
+      end
+      first_row = (rows[0] > 0) ? rows[0] - 1 : 0;
+      first_pos = (first_row + pos_off) % BUF_DEPTH;
+      block[ch] = block_t'(first_pos / BUF_BLOCK);
+      if (first_pos / BUF_BLOCK == BUF_BLOCKS - 1) window_wraps++;
+      if (rows[NUM_DEPTHS-1] - rows[0] + NUM_TAPS > widest_span) begin
+        widest_span = rows[NUM_DEPTHS-1] - rows[0] + NUM_TAPS;
+      end
+    end
+    exp_ctx_q.push_back(ctx);
+    exp_sel_q.push_back(sel);
+    exp_contrib_q.push_back(contrib);
+    exp_block_q.push_back(block);
+    exp_active_q.push_back(active);
+    exp_final_q.push_back(ctx.final_cycle);
+    exp_cycle_q.push_back(cycle);
+  endfunction
+
+  // Delays of one beat: each column's base and each ring position's receive delay
+  // rise by at most half a sample per depth, as the geometry guarantees. The steepest
+  // slope adds one extra step of 1/256 to each, as rounding can.
+  function automatic void make_delays(int length, int slope_mode);
+    int target;
+    int rx_start;
+    int pick = int'($urandom % 20);
+    if (pick < 12) target = rand_range(-12, length + 12);
+    else if (pick < 17) target = rand_range(-200, length + 200);
+    else target = rand_range(-4300, 11200);
+    rx_start = rand_range(0, 3000 << RX_FRAC);
+    for (int col = 0; col < 2; col++) begin
+      int base = (target << RX_FRAC) - rx_start - (20 << RX_FRAC) + rand_range(-512, 512);
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        in_base[depth][col] = base_t'(base);
+        case (slope_mode)
+          0: base += rand_range(0, STEP_MAX);
+          1: base += STEP_MAX + ((depth == 0) ? 1 : 0);
+          default: base += 0;
+        endcase
+      end
+    end
+    for (int ring = 0; ring < APERTURE; ring++) begin
+      int rx = rx_start + rand_range(0, 40 << RX_FRAC);
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        in_ring[ring][depth].rx = rx_t'(rx);
+        in_ring[ring][depth].weight = apod_t'(weight_value());
+        case (slope_mode)
+          0: rx += rand_range(0, STEP_MAX);
+          1: rx += STEP_MAX + ((depth == 0) ? 1 : 0);
+          default: rx += 0;
+        endcase
+      end
+    end
+  endfunction
+
+  // Sample and coefficient modes of the first segments reach the product corners
+  localparam int PLANNED = 8;
+  localparam int SAMPLE_PLAN[PLANNED] = '{0, 1, 2, 3, 2, 3, 4, 0};
+  localparam int COEF_PLAN[PLANNED] = '{0, 1, 2, 2, 3, 3, 4, 4};
+
+  function automatic void fill_segment(int segment);
+    int sample_mode = (segment < PLANNED) ? SAMPLE_PLAN[segment] : int'($urandom % 5);
+    int coef_mode = (segment < PLANNED) ? COEF_PLAN[segment] : int'($urandom % 5);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int pos = 0; pos < BUF_DEPTH; pos++)
+      buffer[ch][pos] = sample_t'(sample_value(sample_mode));
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int phase = 0; phase < NUM_PHASES; phase++) begin
+        for (int tap = 0; tap < NUM_TAPS; tap++)
+        coef[bank][phase][tap] = coef_t'(coef_value(coef_mode));
+      end
+    end
+  endfunction
+
+  function automatic len_t band_length();
+    int pick = int'($urandom % 10);
+    if (pick < 4) return len_t'(rand_range(1, MAX_SAMPLES));
+    if (pick < 6) return len_t'(rand_range(1, 40));
+    if (pick < 7) return len_t'(MAX_SAMPLES);
+    return len_t'(rand_range(1, 600));
+  endfunction
+
+  // Stimulus: bands of NUM_PAIRS beats, mostly back to back
+  task automatic run_band(int slope_mode, int beats);
+    band_t band;
+    band.bank      = 1'($urandom);
+    band.tag       = tag_t'($urandom);
+    band.angle     = ANGLE_W'($urandom);
+    band.role      = role_e'($urandom % 4);
+    band.row       = row_t'($urandom);
+    band.img_row   = row_t'($urandom);
+    band.tile_band = tile_band_t'($urandom);
+    band.length    = band_length();
+    band.pos_off   = pos_t'($urandom);
+    band.last      = 1'($urandom);
+    for (int pair = 0; pair < beats; pair++) begin
+      @(negedge clk);
+      in_valid = 1'b1;
+      in_ctx.band = band;
+      in_ctx.pair = pair_t'(pair);
+      in_ctx.first = pair == 0;
+      in_ctx.final_cycle = pair == NUM_PAIRS - 1;
+      make_delays(int'(band.length), slope_mode);
+      expect_beat();
+    end
+    if (beats < NUM_PAIRS) return;
+    bands_sent++;
+    @(negedge clk);
+    in_valid = 1'b0;
+    in_ring  = '0;
+    in_base  = '0;
+    if (($urandom % 4) == 0) repeat (rand_range(1, 5)) @(negedge clk);
+  endtask
+
+  // Checker
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      last_read_final <= 1'b0;
+    end else begin
+      if (read_done !== last_read_final) begin
+        fail($sformatf("o_read_done %0b, last read final %0b", read_done, last_read_final));
+      end
+      if (read_done) read_dones++;
+      last_read_final <= 1'b0;
+      if (rd_valid) begin
+        if (exp_block_q.size() == 0) begin
+          fail("buffer read with no beat in flight");
+        end else begin
+          automatic block_t [NUM_CHANNELS-1:0] block = exp_block_q.pop_front();
+          automatic logic   [NUM_CHANNELS-1:0] active = exp_active_q.pop_front();
+          for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+            if (active[ch] && rd_block[ch] !== block[ch]) begin
+              fail($sformatf("channel %0d read block %0d, expected %0d", ch, rd_block[ch], block[ch]
+                   ));
+            end
+          end
+          last_read_final <= exp_final_q.pop_front();
+        end
+      end
+      if (out_valid) begin
+        if (exp_ctx_q.size() == 0) begin
+          fail("o_valid with no beat in flight");
+        end else begin
+          automatic beat_ctx_t ctx = exp_ctx_q.pop_front();
+          automatic col_sel_e [NUM_CHANNELS-1:0] sel = exp_sel_q.pop_front();
+          automatic
+          contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0]
+          contrib = exp_contrib_q.pop_front();
+          automatic longint sent = exp_cycle_q.pop_front();
+          if (cycle - sent != longint'(LATENCY))
+            fail($sformatf("latency %0d, expected %0d", cycle - sent, LATENCY));
+          if (out_ctx !== ctx) fail($sformatf("context %h, expected %h", out_ctx, ctx));
+          for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+            if (out_sel[ch] !== sel[ch]) begin
+              fail($sformatf(
+                   "pair %0d channel %0d select %0d, expected %0d",
+                   ctx.pair,
+                   ch,
+                   out_sel[ch],
+                   sel[ch]
+                   ));
+            end
+            for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+              if (out_contrib[depth][ch] !== contrib[depth][ch]) begin
+                fail($sformatf(
+                     "pair %0d channel %0d depth %0d contribution %0d, expected %0d",
+                     ctx.pair,
+                     ch,
+                     depth,
+                     $signed(
+                         out_contrib[depth][ch]
+                     ),
+                     $signed(
+                         contrib[depth][ch]
+                     )
+                     ));
+              end
+            end
+          end
+        end
+        beats_checked++;
+      end
+    end
+  end
+
+  function automatic void flush_expected();
+    exp_ctx_q.delete();
+    exp_sel_q.delete();
+    exp_contrib_q.delete();
+    exp_block_q.delete();
+    exp_active_q.delete();
+    exp_final_q.delete();
+    exp_cycle_q.delete();
+  endfunction
+
+  initial begin
+    automatic int seed = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int phase = 0; phase < NUM_PHASES; phase++) phase_seen[phase] = 0;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    for (int segment = 0; segment < SEGMENTS; segment++) begin
+      @(negedge clk);
+      fill_segment(segment);
+      for (int band = 0; band < BANDS_PER_SEGMENT; band++) run_band(int'($urandom % 3), NUM_PAIRS);
+      repeat (LATENCY + 4) @(negedge clk);
+      if (exp_ctx_q.size() != 0)
+        fail($sformatf("%0d beats missing after segment", exp_ctx_q.size()));
+    end
+
+    // Reset in the middle of a band: nothing of it may come out afterwards
+    fill_segment(0);
+    run_band(0, NUM_PAIRS / 2);
+    @(negedge clk);
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    flush_expected();
+    repeat (LATENCY + 4) @(negedge clk);
+    run_band(0, NUM_PAIRS);
+    repeat (LATENCY + 4) @(negedge clk);
+
+    // Every corner reached
+    for (int phase = 0; phase < NUM_PHASES; phase++) begin
+      if (phase_seen[phase] == 0) fail($sformatf("phase %0d never used", phase));
+    end
+    if (taps_before_zero == 0) fail("no tap before row 0");
+    if (taps_past_length == 0) fail("no tap past the length");
+    if (window_wraps == 0) fail("no window wrapping around the buffer");
+    if (widest_span != NUM_DEPTHS + NUM_TAPS) fail($sformatf("widest span %0d", widest_span));
+    if (interp_max != INTERP_TOP || interp_min != INTERP_BOTTOM) begin
+      fail($sformatf("interpolated samples only reached %0d to %0d", interp_min, interp_max));
+    end
+    if (contrib_max != CONTRIB_TOP || contrib_min != CONTRIB_BOTTOM) begin
+      fail($sformatf("contributions only reached %0d to %0d", contrib_min, contrib_max));
+    end
+    if (read_dones != bands_sent)
+      fail($sformatf("%0d read done pulses for %0d bands", read_dones, bands_sent));
+
+    $display(
+        "interp_slice: %0d beats of %0d bands checked at %0d channels x %0d depths, latency %0d",
+        beats_checked, bands_sent, NUM_CHANNELS, NUM_DEPTHS, LATENCY);
+    $display(
+        "  taps read %0d, before row 0 %0d, past length %0d, window wraps %0d, widest span %0d",
+        taps_read, taps_before_zero, taps_past_length, window_wraps, widest_span);
+    $display("  interpolated %0d to %0d, contributions %0d to %0d", interp_min, interp_max,
+             contrib_min, contrib_max);
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

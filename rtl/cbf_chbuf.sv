@@ -1,0 +1,142 @@
+// Channel buffers: a cyclic buffer of BUF_DEPTH samples per channel, kept as blocks
+// of BUF_BLOCK with even blocks in bank 0 and odd blocks in bank 1. Each channel reads
+// its own block and the next one, one from each bank, so it gets a window of
+// BUF_WINDOW consecutive positions every cycle. Landed beats are registered once
+// before they are written, so a read in the cycle of a write returns the old sample.
+
+module cbf_chbuf
+  import cbf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Landed RF beats
+    input logic                        i_wr_valid,
+    input pos_t                        i_wr_pos,
+    input logic    [   ROW_BEAT_W-1:0] i_wr_beat,
+    input sample_t [BEAT_CHANNELS-1:0] i_wr_data,
+
+    // Window reads
+    input  logic                                       i_rd_valid,
+    input  block_t  [NUM_CHANNELS-1:0]                 i_rd_block,
+    output sample_t [NUM_CHANNELS-1:0][BUF_WINDOW-1:0] o_rd_data
+);
+
+  localparam int NUM_BANKS = 2;
+  localparam int BANK_WORDS = BUF_BLOCKS / NUM_BANKS;
+  localparam int WORD_W = $clog2(BANK_WORDS);
+  localparam int LANE_W = $clog2(BUF_BLOCK);
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  // Write stage
+  logic                                       wr_valid;
+  logic    [    ROW_BEATS-1:0][NUM_BANKS-1:0] wr_sel_nxt;
+  logic    [    ROW_BEATS-1:0][NUM_BANKS-1:0] wr_sel_r;
+  word_t                                      wr_word_r;
+  logic    [    BUF_BLOCK-1:0]                wr_lane_r;
+  sample_t [BEAT_CHANNELS-1:0]                wr_data_r;
+
+  assign wr_valid = i_wr_valid && (32'(i_wr_beat) < ROW_BEATS);
+
+  always_comb begin
+    for (int beat = 0; beat < ROW_BEATS; beat++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        wr_sel_nxt[beat][bank] = wr_valid && (i_wr_beat == ROW_BEAT_W'(beat))
+                                 && (i_wr_pos[LANE_W] == bank[0]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_sel_r <= '0;
+    end else begin
+      wr_sel_r <= wr_sel_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) begin
+      wr_word_r <= i_wr_pos[POS_W-1:LANE_W+1];
+      wr_lane_r <= BUF_BLOCK'(1) << i_wr_pos[LANE_W-1:0];
+      wr_data_r <= i_wr_data;
+    end
+  end
+
+  // Read addresses: bank 1 holds block b or b - 1, bank 0 block b or b + 1
+  logic                                    rd_valid_r;
+  logic  [NUM_CHANNELS-1:0]                rd_odd_r;
+  logic  [NUM_CHANNELS-1:0]                data_odd_r;
+  word_t [NUM_CHANNELS-1:0][NUM_BANKS-1:0] rd_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+    end else begin
+      rd_valid_r <= i_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        rd_odd_r[channel]     <= i_rd_block[channel][0];
+        rd_word_r[channel][0] <= word_t'((i_rd_block[channel] + block_t'(1)) >> 1);
+        rd_word_r[channel][1] <= word_t'(i_rd_block[channel] >> 1);
+      end
+    end
+    if (rd_valid_r) begin
+      data_odd_r <= rd_odd_r;
+    end
+  end
+
+  // Banks and window order
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+    localparam int BEAT = channel / BEAT_CHANNELS;
+    localparam int LANE = channel % BEAT_CHANNELS;
+
+    sample_t [NUM_BANKS-1:0][BUF_BLOCK-1:0] bank_data;
+
+    for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+      cbf_ram_flop #(
+          .WORDS (BANK_WORDS),
+          .LANES (BUF_BLOCK),
+          .LANE_W(SAMPLE_W)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_wr_en  (wr_sel_r[BEAT][bank] ? wr_lane_r : '0),
+          .i_wr_addr(wr_word_r),
+          .i_wr_data({BUF_BLOCK{wr_data_r[LANE]}}),
+          .i_rd_en  (rd_valid_r),
+          .i_rd_addr(rd_word_r[channel][bank]),
+          .o_rd_data(bank_data[bank])
+      );
+    end
+
+    assign o_rd_data[channel] = data_odd_r[channel] ? {bank_data[0], bank_data[1]}
+                                                    : {bank_data[1], bank_data[0]};
+  end
+
+  // Assertions
+  write_beat_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (32'(i_wr_beat) < ROW_BEATS))
+  else $error("landed beat %0d past %0d beats per row", i_wr_beat, ROW_BEATS);
+
+  write_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_wr_valid
+  ) && (i_wr_valid -> !$isunknown(
+      {i_wr_pos, i_wr_beat}
+  )))
+  else $error("unknown write control");
+
+  read_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      i_rd_valid
+  ) && (i_rd_valid -> !$isunknown(
+      i_rd_block
+  )))
+  else $error("unknown read control");
+
+endmodule

@@ -1,0 +1,220 @@
+// Interpolation array: one slice per channel, each forming NUM_DEPTHS apodized,
+// interpolated samples per beat. We add the receive delay of every ring position to
+// the base of both columns of the pair in the first stage, so each slice only picks
+// its column, and slices e and e + APERTURE share the adds and the weight delay line.
+// The array has a fixed latency of OUT_STAGE cycles and never stalls.
+
+module cbf_interp_array
+  import cbf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Beat from the delay generator
+    input logic                                                      i_valid,
+    input beat_ctx_t                                                 i_ctx,
+    input base_t      [NUM_DEPTHS-1:0][           1:0]               i_base,
+    input dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0]               i_ring,
+    input coef_t      [           1:0][NUM_PHASES-1:0][NUM_TAPS-1:0] i_coef,
+
+    // Channel buffer reads
+    output logic                                       o_rd_valid,
+    output block_t  [NUM_CHANNELS-1:0]                 o_rd_block,
+    input  sample_t [NUM_CHANNELS-1:0][BUF_WINDOW-1:0] i_rd_data,
+
+    // Contributions
+    output logic                                           o_valid,
+    output beat_ctx_t                                      o_ctx,
+    output contrib_t  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_contrib,
+    output col_sel_e  [NUM_CHANNELS-1:0]                   o_sel,
+    output logic                                           o_read_done
+);
+
+  // Stage of each step, counted in cycles after i_valid. The slice takes five stages
+  // from the window to its result: taps, products, two sums and the weight.
+  localparam int DELAY_STAGE = 1;
+  localparam int RD_STAGE = 2;
+  localparam int TAP_STAGE = RD_STAGE + CHBUF_RD_LAT;
+  localparam int WEIGHT_STAGE = TAP_STAGE + 4;
+  localparam int OUT_STAGE = WEIGHT_STAGE + 1;
+
+  localparam int TSUM_W = BASE_W + 1;
+
+  typedef logic signed [TSUM_W-1:0] tsum_t;
+
+  function automatic col_sel_e column_of(int channel, pair_t pair);
+    int offset;
+    offset = channel - int'(pair);
+    if ((offset >= -HALF_APERTURE) && (offset < HALF_APERTURE)) begin
+      return COL_LOW;
+    end
+    if ((offset - NUM_PAIRS >= -HALF_APERTURE) && (offset - NUM_PAIRS < HALF_APERTURE)) begin
+      return COL_HIGH;
+    end
+    return COL_IDLE;
+  endfunction
+
+  // Beat valid and context
+  logic      [OUT_STAGE:1] valid_r;
+  beat_ctx_t [OUT_STAGE:1] ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[OUT_STAGE-1:1], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ctx_r <= {ctx_r[OUT_STAGE-1:1], i_ctx};
+  end
+
+  // Total delay of each ring position for both columns
+  tsum_t  [APERTURE-1:0][NUM_DEPTHS-1:0][1:0] tsum;
+  delay_t [APERTURE-1:0][NUM_DEPTHS-1:0][1:0] t16_r;
+
+  always_comb begin
+    for (int ring = 0; ring < APERTURE; ring++) begin
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        for (int column = 0; column < 2; column++) begin
+          tsum[ring][depth][column] = tsum_t'(i_base[depth][column])
+                                      + tsum_t'({1'b0, i_ring[ring][depth].rx});
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int ring = 0; ring < APERTURE; ring++) begin
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        for (int column = 0; column < 2; column++) begin
+          t16_r[ring][depth][column] <= delay_t'(tsum[ring][depth][column] >>> DELAY_FRAC);
+        end
+      end
+    end
+  end
+
+  // Weights wait for the filtered samples
+  apod_t [WEIGHT_STAGE:DELAY_STAGE][APERTURE-1:0][NUM_DEPTHS-1:0] weight_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int ring = 0; ring < APERTURE; ring++) begin
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        weight_r[DELAY_STAGE][ring][depth] <= i_ring[ring][depth].weight;
+      end
+    end
+    for (int stage = DELAY_STAGE + 1; stage <= WEIGHT_STAGE; stage++) begin
+      weight_r[stage] <= weight_r[stage-1];
+    end
+  end
+
+  // Coefficients of the beat's bank
+  coef_t [NUM_PHASES-1:0][NUM_TAPS-1:0] coef_r;
+
+  always_ff @(posedge i_clk) begin
+    coef_r <= i_coef[ctx_r[TAP_STAGE-1].band.bank];
+  end
+
+  // Column of each slice, at the delay stage and at the weight stage
+  col_sel_e [NUM_CHANNELS-1:0] delay_sel;
+  col_sel_e [NUM_CHANNELS-1:0] weight_sel;
+  col_sel_e [NUM_CHANNELS-1:0] sel_r;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      delay_sel[channel]  = column_of(channel, ctx_r[DELAY_STAGE].pair);
+      weight_sel[channel] = column_of(channel, ctx_r[WEIGHT_STAGE].pair);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sel_r <= weight_sel;
+  end
+
+  // Slices
+  contrib_t [NUM_CHANNELS-1:0][NUM_DEPTHS-1:0] contrib;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_slice
+    cbf_interp_slice u_slice (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_valid   (valid_r[DELAY_STAGE]),
+        .i_sel     (delay_sel[channel]),
+        .i_t16     (t16_r[channel%APERTURE]),
+        .i_pos_off (ctx_r[DELAY_STAGE].band.pos_off),
+        .i_length  (ctx_r[DELAY_STAGE].band.length),
+        .o_rd_block(o_rd_block[channel]),
+        .i_rd_data (i_rd_data[channel]),
+        .i_coef    (coef_r),
+        .i_weight  (weight_r[WEIGHT_STAGE][channel%APERTURE]),
+        .i_active  (weight_sel[channel] != COL_IDLE),
+        .o_contrib (contrib[channel])
+    );
+  end
+
+  always_comb begin
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        o_contrib[depth][channel] = contrib[channel][depth];
+      end
+    end
+  end
+
+  // Read done in the cycle after a band's last read
+  logic read_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_done_r <= 1'b0;
+    end else begin
+      read_done_r <= valid_r[RD_STAGE] && ctx_r[RD_STAGE].final_cycle;
+    end
+  end
+
+  assign o_rd_valid  = valid_r[RD_STAGE];
+  assign o_read_done = read_done_r;
+  assign o_valid     = valid_r[OUT_STAGE];
+  assign o_ctx       = ctx_r[OUT_STAGE];
+  assign o_sel       = sel_r;
+
+  // Assertions
+  logic  t16_fits;
+  tsum_t t16_top;
+
+  always_comb begin
+    t16_fits = 1'b1;
+    t16_top  = '0;
+    for (int ring = 0; ring < APERTURE; ring++) begin
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        for (int column = 0; column < 2; column++) begin
+          t16_top = tsum[ring][depth][column] >>> (DELAY_FRAC + DELAY_W - 1);
+          if ((t16_top != '0) && (t16_top != '1)) begin
+            t16_fits = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  delay_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> t16_fits)
+  else $error("total delay outside %0d bits", DELAY_W);
+
+  valid_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
+  else $error("unknown beat valid");
+
+  band_starts_at_pair_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> (i_ctx.first == (i_ctx.pair == '0))
+                               && (i_ctx.final_cycle == (i_ctx.pair == pair_t'(NUM_PAIRS - 1))))
+  else $error("pair %0d with first %0b and final %0b", i_ctx.pair, i_ctx.first, i_ctx.final_cycle);
+
+  band_never_stalls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_valid && !i_ctx.final_cycle) |=> i_valid
+                                                       && (i_ctx.pair == ctx_r[DELAY_STAGE].pair + 1'b1))
+  else $error("band broken after pair %0d", ctx_r[DELAY_STAGE].pair);
+
+endmodule
