@@ -17,3 +17,9 @@ cbf_ram_flop.sv
 cbf_chbuf.sv
 cbf_interp_slice.sv
 cbf_interp_array.sv
+cbf_sync.sv
+cbf_sync_bus.sv
+cbf_ram_2clk.sv
+cbf_capture_fifo.sv
+cbf_capture_frame.sv
+cbf_capture.sv

@@ -1,0 +1,2 @@
++define+CBF_SYNC_JITTER
+tb_capture.sv
