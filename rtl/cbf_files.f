@@ -23,3 +23,5 @@ cbf_ram_2clk.sv
 cbf_capture_fifo.sv
 cbf_capture_frame.sv
 cbf_capture.sv
+cbf_axi_rf_wr.sv
+cbf_capture_writer.sv

@@ -1,0 +1,1 @@
+tb_capture_writer.sv
