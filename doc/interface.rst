@@ -853,6 +853,12 @@ Settled cases
        at least one is counted
    * - ``CNT_CAPTURED``
      - acquisitions written to the ring without error
+   * - an acquisition dropped for want of a slot and also overflowing the FIFO
+     - counted once, in ``CNT_DROP_RING``; every dropped acquisition is counted in
+       exactly one drop counter
+   * - a write error and a FIFO drop in one acquisition
+     - the slot is marked write error, and both ``CNT_WRITE_ERR`` and
+       ``CNT_DROP_FIFO`` count it
    * - record words 7 to 15
      - written as 0
 
