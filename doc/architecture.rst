@@ -280,6 +280,13 @@ credit (``o_credit``) each time a band buffer is free again, and reports
 ``o_sat_valid``, ``o_sat_tag`` and ``o_sat_count`` for the saturated pixels of each
 beat.
 
+An abort holds until the scheduler releases the tag (``i_release_valid``,
+``i_release_tag``) at the ensemble's ``done``, before the tag is handed out again.
+Prepared bands of an aborted ensemble are still issued, sometimes long after the
+abort, and they are dropped here but still return their credits. An abort and a
+release never name the same tag in one cycle, and no abort follows the release of
+its ensemble, since the mark would then fall on the next ensemble of that tag.
+
 Datapath (``cbf_datapath``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -312,6 +319,9 @@ drives it, and the image port takes its write requests.
    * - ``i_abort_valid``, ``i_abort_tag``
      - ``logic``, ``tag_t``
      - drop the image writes of an ensemble
+   * - ``i_release_valid``, ``i_release_tag``
+     - ``logic``, ``tag_t``
+     - an ensemble has ended (its ``done``), so its tag is no longer aborted
    * - ``o_credit``
      - ``logic``
      - an output band buffer became free

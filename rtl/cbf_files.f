@@ -25,3 +25,4 @@ cbf_capture_frame.sv
 cbf_capture.sv
 cbf_axi_rf_wr.sv
 cbf_capture_writer.sv
+cbf_datapath.sv

@@ -4,17 +4,14 @@
 // and saturated to int16 in the next, then written into the band buffer of their
 // band. Full buffers are drained in arrival order as bursts on the write request
 // interface, W beats following their AW in the same order. A burst is started by
-// raising its AW and is always completed; an abort drops only the bursts of its tag
-// that have not started, and for ABORT_HOLD cycles every band of that tag that
-// arrives from the pipeline. Every buffer that becomes free again returns one credit.
+// raising its AW and is always completed. An abort marks its tag until the scheduler
+// releases the tag at the end of the ensemble. While the mark holds, the tag's bursts
+// that have not started are dropped, and so is every band of the tag that arrives.
+// Every buffer that becomes free again returns one credit, dropped or not.
 
 module cbf_out
   import cbf_pkg::*;
 #(
-    // Cycles an abort keeps dropping arriving bands of its tag. It must cover the
-    // latency from band issue to this stage, and the tag must not start a new
-    // ensemble's band within it.
-    parameter  int ABORT_HOLD  = 128,
     localparam int SAT_COUNT_W = $clog2(2 * NUM_DEPTHS + 1)
 ) (
     input  logic                             i_clk,
@@ -26,6 +23,8 @@ module cbf_out
     input  addr_t     [            1:0]      i_image_base,
     input  logic                             i_abort_valid,
     input  tag_t                             i_abort_tag,
+    input  logic                             i_release_valid,
+    input  tag_t                             i_release_tag,
     output logic                             o_aw_valid,
     input  logic                             i_aw_ready,
     output addr_t                            o_aw_addr,
@@ -55,7 +54,6 @@ module cbf_out
   localparam int BURST_W = $clog2(BAND_BURSTS + 1);  // 0 to BAND_BURSTS
   localparam int BURST_BEAT_W = (BURST_LEN > 1) ? $clog2(BURST_LEN) : 1;
   localparam int PENDING_W = $clog2(NUM_BUFFERS * BAND_BURSTS + 1);
-  localparam int HOLD_W = $clog2(ABORT_HOLD + 1);
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int BASE_ALIGN = 4096;
 
@@ -188,27 +186,31 @@ module cbf_out
     o_sat_count <= f2_sat_count;
   end
 
-  // Abort hold per tag
-  logic [HOLD_W-1:0] hold_r        [NUM_TAGS];
-  logic              band_start;
-  logic              band_end;
-  tag_t              band_tag;
-  logic              start_dropped;
+  // Aborted tags
+  //
+  // A prepared band of an aborted ensemble is still issued, possibly long after the
+  // abort, so the mark holds until the scheduler releases the tag at the ensemble's
+  // end rather than for a fixed time.
+  logic [NUM_TAGS-1:0] aborted_r;
+  logic                band_start;
+  logic                band_end;
+  tag_t                band_tag;
+  logic                start_dropped;
 
   assign band_start = f2_valid_r && f2_ctx_r.first;
   assign band_end = f2_valid_r && f2_ctx_r.final_cycle;
   assign band_tag = f2_ctx_r.band.tag;
-  assign start_dropped = hold_r[band_tag] != '0 || (i_abort_valid && i_abort_tag == band_tag);
+  assign start_dropped = aborted_r[band_tag] || (i_abort_valid && i_abort_tag == band_tag);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int t = 0; t < NUM_TAGS; t++) hold_r[t] <= '0;
+      aborted_r <= '0;
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (i_abort_valid && i_abort_tag == tag_t'(t)) begin
-          hold_r[t] <= HOLD_W'(ABORT_HOLD);
-        end else if (hold_r[t] != '0) begin
-          hold_r[t] <= hold_r[t] - 1'b1;
+          aborted_r[t] <= 1'b1;
+        end else if (i_release_valid && i_release_tag == tag_t'(t)) begin
+          aborted_r[t] <= 1'b0;
         end
       end
     end
@@ -411,19 +413,19 @@ module cbf_out
     : g_bad_geometry
     $error("cbf_out: a band must be a whole number of equal bursts");
   end
-  if (ABORT_HOLD < 1) begin : g_bad_hold
-    $error("cbf_out: ABORT_HOLD must be at least one cycle");
-  end
   if (BAND_BYTES > BASE_ALIGN || NUM_PAIRS < 2) begin : g_bad_band
     $error("cbf_out: unsupported band size");
   end
 
-  int buffers_used;
+  int   buffers_used;
+  logic release_held;
 
   always_comb begin
     buffers_used = 0;
+    release_held = 1'b0;
     for (int b = 0; b < NUM_BUFFERS; b++) begin
       if (state_r[b] != BUF_FREE) buffers_used++;
+      if (state_r[b] != BUF_FREE && tag_r[b] == i_release_tag) release_held = 1'b1;
     end
   end
 
@@ -504,6 +506,22 @@ module cbf_out
   a_release_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) release_buf |-> buffers_used > 0)
   else $error("cbf_out: credit returned with no buffer in use");
+
+  // Abort and release of a tag are never in one cycle, and a tag is released only
+  // once none of its bands is left here
+  a_abort_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_abort_valid && i_release_valid && i_abort_tag == i_release_tag))
+  else $error("cbf_out: abort and release of tag %0d in one cycle", i_abort_tag);
+
+  a_release_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid |-> !release_held &&
+      !(i_valid && i_ctx.band.tag == i_release_tag) &&
+      !(f1_valid_r && f1_ctx_r.band.tag == i_release_tag) &&
+      !(f2_valid_r && band_tag == i_release_tag))
+  else
+    $error("cbf_out: tag %0d released with a band of it still in the output stage", i_release_tag);
 
   a_w_in_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

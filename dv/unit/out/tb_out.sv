@@ -5,7 +5,8 @@ module tb_out;
 
   // Issue to output-stage latency of the array pipeline, as the scheduler sees it
   localparam int ISSUE_LAT = 40;
-  localparam int ABORT_HOLD = 128;
+  // Prepared bands of an aborted ensemble still issue, this long after the abort at least
+  localparam int LATE_ISSUE = 150;
   localparam int NUM_BUFFERS = 4;
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int BAND_BYTES = NUM_DEPTHS * IMG_ROW_BYTES;
@@ -34,6 +35,8 @@ module tb_out;
   addr_t     [            1:0]      image_base;
   logic                             abort_valid;
   tag_t                             abort_tag;
+  logic                             release_valid;
+  tag_t                             release_tag;
   logic                             aw_valid;
   logic                             aw_ready;
   addr_t                            aw_addr;
@@ -51,32 +54,32 @@ module tb_out;
 
   always #1 clk = ~clk;
 
-  cbf_out #(
-      .ABORT_HOLD(ABORT_HOLD)
-  ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_valid      (in_valid),
-      .i_ctx        (in_ctx),
-      .i_pix        (in_pix),
-      .i_out_shift  (out_shift),
-      .i_image_base (image_base),
-      .i_abort_valid(abort_valid),
-      .i_abort_tag  (abort_tag),
-      .o_aw_valid   (aw_valid),
-      .i_aw_ready   (aw_ready),
-      .o_aw_addr    (aw_addr),
-      .o_aw_len     (aw_len),
-      .o_aw_tag     (aw_tag),
-      .o_aw_final   (aw_final),
-      .o_w_valid    (w_valid),
-      .i_w_ready    (w_ready),
-      .o_w_data     (w_data),
-      .o_w_last     (w_last),
-      .o_credit     (credit),
-      .o_sat_valid  (sat_valid),
-      .o_sat_tag    (sat_tag),
-      .o_sat_count  (sat_count)
+  cbf_out u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_valid        (in_valid),
+      .i_ctx          (in_ctx),
+      .i_pix          (in_pix),
+      .i_out_shift    (out_shift),
+      .i_image_base   (image_base),
+      .i_abort_valid  (abort_valid),
+      .i_abort_tag    (abort_tag),
+      .i_release_valid(release_valid),
+      .i_release_tag  (release_tag),
+      .o_aw_valid     (aw_valid),
+      .i_aw_ready     (aw_ready),
+      .o_aw_addr      (aw_addr),
+      .o_aw_len       (aw_len),
+      .o_aw_tag       (aw_tag),
+      .o_aw_final     (aw_final),
+      .o_w_valid      (w_valid),
+      .i_w_ready      (w_ready),
+      .o_w_data       (w_data),
+      .o_w_last       (w_last),
+      .o_credit       (credit),
+      .o_sat_valid    (sat_valid),
+      .o_sat_tag      (sat_tag),
+      .o_sat_count    (sat_count)
   );
 
   // Random numbers
@@ -100,7 +103,8 @@ module tb_out;
     ABORT_NONE,
     ABORT_ISSUING,   // while its bands are being issued; later bands never issue
     ABORT_DRAINING,  // some cycles after its last band was issued
-    ABORT_AT_BURST   // while the AW of a band's first burst waits
+    ABORT_AT_BURST,  // while the AW of a band's first burst waits
+    ABORT_PREPARED   // while issuing; up to two prepared bands still issue much later
   } abort_mode_e;
 
   typedef struct {
@@ -113,6 +117,12 @@ module tb_out;
     int          abort_at;     // pair count into the ensemble, or cycles after the last band
     longint      abort_edge;
     int          bursts_seen;
+    int          late_bands;   // prepared bands still to issue after the abort
+    int          late_delay;
+    int          issued;
+    int          credited;
+    logic        issue_over;
+    logic        released;
   } ensemble_t;
 
   ensemble_t ens[$];
@@ -133,8 +143,15 @@ module tb_out;
     e.bands = bands;
     e.abort_mode = mode;
     e.abort_at = (mode == ABORT_ISSUING) ? rand_below(bands * NUM_PAIRS) : rand_below(300);
+    if (mode == ABORT_PREPARED) e.abort_at = rand_below((bands - 1) * NUM_PAIRS);
     e.abort_edge = -1;
     e.bursts_seen = 0;
+    e.late_bands = 0;
+    e.late_delay = LATE_ISSUE + rand_below(250);
+    e.issued = 0;
+    e.credited = 0;
+    e.issue_over = 1'b0;
+    e.released = 1'b0;
     ens.push_back(e);
   endfunction
 
@@ -199,20 +216,34 @@ module tb_out;
   int bands_issued = 0;
   int bands_fed = 0;
   int credits_returned = 0;
+  int credit_owner[$];
+  int releases = 0;
+  int aborted_reuses = 0;
   longint drain_abort_edge[$];
   int drain_abort_ens[$];
   int aw_prob = 50;
   int w_prob = 70;
   int pause_prob = 8;
 
-  // The previous owner of a tag must be finished, and an aborted tag is held for
-  // ABORT_HOLD cycles
+  // A tag is reused only after its release
   function automatic logic tag_free(input int e);
     int previous = e - NUM_TAGS;
     if (previous < 0) return 1'b1;
-    if (ens[previous].abort_edge >= 0) return cycle > ens[previous].abort_edge + ABORT_HOLD;
-    if (ens[previous].abort_mode inside {ABORT_ISSUING, ABORT_DRAINING}) return 1'b0;
-    return ens[previous].bursts_seen == ens[previous].bands * BAND_BURSTS;
+    return ens[previous].released;
+  endfunction
+
+  // An ensemble has ended once nothing more of it will issue, every band it issued
+  // has returned its credit and no abort of it is still to come
+  function automatic logic ended(input int e);
+    if (ens[e].released || !ens[e].issue_over || ens[e].credited != ens[e].issued) return 1'b0;
+    if (ens[e].abort_mode == ABORT_DRAINING && ens[e].abort_edge < 0) return 1'b0;
+    return ens[e].abort_edge != cycle;
+  endfunction
+
+  // After an abort only prepared bands issue, and the first of them only after a while
+  function automatic logic issue_allowed(input int e);
+    if (ens[e].abort_edge < 0) return 1'b1;
+    return ens[e].late_bands > 0 && cycle >= ens[e].abort_edge + longint'(ens[e].late_delay);
   endfunction
 
   function automatic beat_rec_t make_beat(input int e, input band_t band, input int pair);
@@ -230,12 +261,22 @@ module tb_out;
   endfunction
 
   always @(posedge clk) begin
-    abort_valid <= 1'b0;
-    abort_tag   <= tag_t'(next_rand());
+    abort_valid   <= 1'b0;
+    abort_tag     <= tag_t'(next_rand());
+    release_valid <= 1'b0;
+    release_tag   <= tag_t'(next_rand());
     if (rst_n) begin
+      // Credits come back in issue order
       if (credit) begin
         credits++;
         credits_returned++;
+        if (credit_owner.size() == 0) begin
+          fail("credit returned with no band issued");
+        end else begin
+          int e;
+          e = credit_owner.pop_front();
+          ens[e].credited++;
+        end
       end
       if (credits > NUM_BUFFERS) fail("more credits returned than band buffers");
 
@@ -259,25 +300,32 @@ module tb_out;
         abort_valid <= 1'b1;
         abort_tag   <= ens[e].tag;
         ens[e].abort_edge = cycle;
-      end else if (issuing && ens[issue_ens].abort_mode == ABORT_ISSUING &&
+      end else if (issuing && ens[issue_ens].abort_mode inside {ABORT_ISSUING, ABORT_PREPARED} &&
                    ens[issue_ens].abort_edge < 0 && ens_pairs >= ens[issue_ens].abort_at) begin
         abort_valid <= 1'b1;
         abort_tag   <= ens[issue_ens].tag;
         ens[issue_ens].abort_edge = cycle;
+        if (ens[issue_ens].abort_mode == ABORT_PREPARED) begin
+          ens[issue_ens].late_bands = ens[issue_ens].bands - issue_band - 1;
+          if (ens[issue_ens].late_bands > 2) ens[issue_ens].late_bands = 2;
+        end
       end
 
       // Next band: one per NUM_PAIRS cycles at most, each needs a credit
       if (!issuing && issue_ens < ens.size()) begin
-        if (ens[issue_ens].abort_edge >= 0 || issue_band == ens[issue_ens].bands) begin
+        if ((ens[issue_ens].abort_edge >= 0 && ens[issue_ens].late_bands == 0) ||
+            issue_band == ens[issue_ens].bands) begin
+          ens[issue_ens].issue_over = 1'b1;
           issue_ens++;
           issue_band = 0;
           ens_pairs  = 0;
         end
       end
-      // A tag is given to a new ensemble only once the previous owner is finished
       if (!issuing && issue_ens < ens.size() && rand_below(
               100
           ) >= pause_prob && tag_free(
+              issue_ens
+          ) && issue_allowed(
               issue_ens
           )) begin
         if (measure) active_edges++;
@@ -285,6 +333,12 @@ module tb_out;
           if (measure) stall_edges++;
         end else begin
           credits--;
+          credit_owner.push_back(issue_ens);
+          ens[issue_ens].issued++;
+          if (ens[issue_ens].abort_edge >= 0) ens[issue_ens].late_bands--;
+          if (issue_band == 0 && issue_ens >= NUM_TAGS && ens[issue_ens-NUM_TAGS].abort_edge >= 0) begin
+            aborted_reuses++;
+          end
           issuing = 1'b1;
           issue_pair = 0;
           issue_bandinfo = band_t'({next_rand(), next_rand()});
@@ -311,6 +365,17 @@ module tb_out;
           end
         end
       end
+
+      // Release the tag of one ended ensemble per cycle
+      foreach (ens[e]) begin
+        if (ended(e)) begin
+          release_valid <= 1'b1;
+          release_tag   <= ens[e].tag;
+          ens[e].released = 1'b1;
+          releases++;
+          break;
+        end
+      end
     end
   end
 
@@ -333,6 +398,9 @@ module tb_out;
         image_base[ens[e].bank] <= ens[e].base;
       end
       if (r.ctx.first) bands_fed++;
+      if (r.ctx.first && ens[e].abort_edge >= 0 && cycle > ens[e].abort_edge + longint'(LATE_ISSUE)) begin
+        late_arrivals++;
+      end
       for (int d = 0; d < NUM_DEPTHS; d++) begin
         for (int t = 0; t < 2; t++) begin
           bit sat;
@@ -436,13 +504,14 @@ module tb_out;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Coverage of the abort paths, read from the design
-  int drop_by_hold = 0;
+  int drop_by_mark = 0;
+  int late_arrivals = 0;
   int drop_by_buffer = 0;
   int skip_after_burst = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_dut.band_start && u_dut.start_dropped) drop_by_hold++;
+      if (u_dut.band_start && u_dut.start_dropped) drop_by_mark++;
       for (int b = 0; b < NUM_BUFFERS; b++) begin
         if (abort_valid && u_dut.state_r[b] != u_dut.BUF_FREE && u_dut.tag_r[b] == abort_tag &&
             !u_dut.drop_r[b]) begin
@@ -455,7 +524,8 @@ module tb_out;
 
   task automatic wait_idle();
     while (issue_ens < ens.size() || issuing || in_flight.size() != 0 || credits != NUM_BUFFERS ||
-           bursts.size() != 0 || aw_valid || w_valid || drain_abort_edge.size() != 0) begin
+           bursts.size() != 0 || aw_valid || w_valid || drain_abort_edge.size() != 0 ||
+           releases != ens.size()) begin
       @(posedge clk);
     end
     repeat (10) @(posedge clk);
@@ -487,7 +557,8 @@ module tb_out;
       if (n % 4 == 1) mode = ABORT_ISSUING;
       if (n % 8 == 2) mode = ABORT_AT_BURST;
       if (n % 4 == 3) mode = ABORT_DRAINING;
-      add_ensemble(1 + rand_below(8), mode);
+      if (n % 8 == 6) mode = ABORT_PREPARED;
+      add_ensemble(mode == ABORT_PREPARED ? 2 + rand_below(7) : 1 + rand_below(8), mode);
     end
     while (issue_ens < ens.size()) begin
       aw_prob = 20 + rand_below(81);
@@ -542,6 +613,7 @@ module tb_out;
           ens[e].abort_edge < 0) begin
         fail($sformatf("ensemble %0d: abort never sent", e));
       end
+      if (!ens[e].released) fail($sformatf("ensemble %0d: tag never released", e));
     end
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (reported_sat[t] != expected_sat[t]) begin
@@ -560,11 +632,15 @@ module tb_out;
 
     $display("out: %0d bands, %0d bursts, %0d beats, %0d pixels written", bands_issued, aw_count,
              w_count, written_pix.num());
-    $display("out: abort drops by hold %0d, by buffer %0d, skips after a burst %0d", drop_by_hold,
+    $display("out: abort drops by mark %0d, by buffer %0d, skips after a burst %0d", drop_by_mark,
              drop_by_buffer, skip_after_burst);
+    $display("out: %0d bands arrived over %0d cycles after their abort, %0d aborted tags reused",
+             late_arrivals, LATE_ISSUE, aborted_reuses);
     $display("out: throughput run stalled for credit in %0d of %0d cycles", stall_edges,
              active_edges);
-    if (drop_by_hold == 0 || drop_by_buffer == 0) fail("an abort path was never exercised");
+    if (drop_by_mark == 0 || drop_by_buffer == 0) fail("an abort path was never exercised");
+    if (late_arrivals == 0) fail("no band of an aborted ensemble arrived late");
+    if (aborted_reuses == 0) fail("no aborted tag was reused");
     if (BAND_BURSTS > 1 && skip_after_burst == 0)
       fail("no abort fell between two bursts of a band");
     // The reduced build's band is shorter than the issue latency, so four buffers

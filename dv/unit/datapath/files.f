@@ -1,0 +1,2 @@
+-F ../../sim_models.f
+tb_datapath.sv

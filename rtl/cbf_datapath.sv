@@ -1,0 +1,210 @@
+// Beamforming datapath: delay generator, channel buffers, interpolation array,
+// summing network, compound accumulator and output stage. Bands enter through the
+// delay generator's prepare and issue handshake and leave as image write bursts.
+// Everything after issue runs at a fixed latency, so the only flow control is the
+// output credit that the scheduler holds per free band buffer.
+
+module cbf_datapath
+  import cbf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration banks
+    input  cfg_bank_t [1:0]                             i_cfg,
+    input  logic      [1:0]                             i_cfg_load,
+    output logic      [1:0]                             o_cfg_ready,
+    output logic      [1:0][HALF_APERTURE:1][THR_W-1:0] o_thr,
+    output logic      [1:0][HALF_APERTURE:0][DSQ_W-1:0] o_dsq,
+    output slope_t    [1:0][ MAX_ANGLES-1:0]            o_slope,
+
+    // Band preparation and issue
+    input  logic  i_prep_valid,
+    output logic  o_prep_ready,
+    input  band_t i_prep_band,
+    output logic  o_issue_ready,
+    input  logic  i_issue,
+
+    // Landed RF beats
+    input logic                        i_wr_valid,
+    input pos_t                        i_wr_pos,
+    input logic    [   ROW_BEAT_W-1:0] i_wr_beat,
+    input sample_t [BEAT_CHANNELS-1:0] i_wr_data,
+
+    // Band progress
+    output logic                              o_read_done,
+    output logic                              o_busy,
+    input  logic                              i_abort_valid,
+    input  tag_t                              i_abort_tag,
+    input  logic                              i_release_valid,
+    input  tag_t                              i_release_tag,
+    output logic                              o_credit,
+    output logic                              o_sat_valid,
+    output tag_t                              o_sat_tag,
+    output logic [$clog2(2*NUM_DEPTHS+1)-1:0] o_sat_count,
+
+    // Image write requests
+    output logic                  o_aw_valid,
+    input  logic                  i_aw_ready,
+    output addr_t                 o_aw_addr,
+    output logic  [AXI_LEN_W-1:0] o_aw_len,
+    output tag_t                  o_aw_tag,
+    output logic                  o_aw_final,
+    output logic                  o_w_valid,
+    input  logic                  i_w_ready,
+    output beat_t                 o_w_data,
+    output logic                  o_w_last
+);
+
+  // Bank fields used after the delay generator
+  coef_t  [1:0][NUM_PHASES-1:0][NUM_TAPS-1:0] coef;
+  shift_t [1:0]                               out_shift;
+  addr_t  [1:0]                               image_base;
+
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      coef[bank]       = i_cfg[bank].coef;
+      out_shift[bank]  = i_cfg[bank].out_shift;
+      image_base[bank] = i_cfg[bank].image_base;
+    end
+  end
+
+  // Delay generator
+  logic                                        dly_valid;
+  beat_ctx_t                                   dly_ctx;
+  base_t      [NUM_DEPTHS-1:0][           1:0] dly_base;
+  dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0] dly_ring;
+
+  cbf_delay_gen u_delay_gen (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_cfg_load   (i_cfg_load),
+      .o_cfg_ready  (o_cfg_ready),
+      .i_prep_valid (i_prep_valid),
+      .o_prep_ready (o_prep_ready),
+      .i_prep_band  (i_prep_band),
+      .o_issue_ready(o_issue_ready),
+      .i_issue      (i_issue),
+      .o_valid      (dly_valid),
+      .o_ctx        (dly_ctx),
+      .o_base       (dly_base),
+      .o_ring       (dly_ring),
+      .o_thr        (o_thr),
+      .o_dsq        (o_dsq),
+      .o_slope      (o_slope)
+  );
+
+  assign o_busy = dly_valid;
+
+  // Channel buffers and interpolation array
+  logic                                           rd_valid;
+  block_t    [NUM_CHANNELS-1:0]                   rd_block;
+  sample_t   [NUM_CHANNELS-1:0][  BUF_WINDOW-1:0] rd_data;
+  logic                                           interp_valid;
+  beat_ctx_t                                      interp_ctx;
+  contrib_t  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] interp_contrib;
+  col_sel_e  [NUM_CHANNELS-1:0]                   interp_sel;
+
+  cbf_chbuf u_chbuf (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(i_wr_valid),
+      .i_wr_pos  (i_wr_pos),
+      .i_wr_beat (i_wr_beat),
+      .i_wr_data (i_wr_data),
+      .i_rd_valid(rd_valid),
+      .i_rd_block(rd_block),
+      .o_rd_data (rd_data)
+  );
+
+  cbf_interp_array u_interp (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_coef     (coef),
+      .i_valid    (dly_valid),
+      .i_ctx      (dly_ctx),
+      .i_base     (dly_base),
+      .i_ring     (dly_ring),
+      .o_rd_valid (rd_valid),
+      .o_rd_block (rd_block),
+      .i_rd_data  (rd_data),
+      .o_read_done(o_read_done),
+      .o_valid    (interp_valid),
+      .o_ctx      (interp_ctx),
+      .o_contrib  (interp_contrib),
+      .o_sel      (interp_sel)
+  );
+
+  // Summing network
+  logic                            sum_valid;
+  beat_ctx_t                       sum_ctx;
+  tree_t     [NUM_DEPTHS-1:0][1:0] sum;
+
+  cbf_sum_net u_sum (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (interp_valid),
+      .i_ctx    (interp_ctx),
+      .i_contrib(interp_contrib),
+      .i_sel    (interp_sel),
+      .o_valid  (sum_valid),
+      .o_ctx    (sum_ctx),
+      .o_sum    (sum)
+  );
+
+  // Compound accumulator
+  logic                            pix_valid;
+  beat_ctx_t                       pix_ctx;
+  acc_t      [NUM_DEPTHS-1:0][1:0] pix;
+
+  cbf_compound u_compound (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sum_valid),
+      .i_ctx  (sum_ctx),
+      .i_sum  (sum),
+      .o_valid(pix_valid),
+      .o_ctx  (pix_ctx),
+      .o_pix  (pix)
+  );
+
+  // Output stage
+  cbf_out u_out (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (pix_valid),
+      .i_ctx          (pix_ctx),
+      .i_pix          (pix),
+      .i_out_shift    (out_shift),
+      .i_image_base   (image_base),
+      .i_abort_valid  (i_abort_valid),
+      .i_abort_tag    (i_abort_tag),
+      .i_release_valid(i_release_valid),
+      .i_release_tag  (i_release_tag),
+      .o_credit       (o_credit),
+      .o_sat_valid    (o_sat_valid),
+      .o_sat_tag      (o_sat_tag),
+      .o_sat_count    (o_sat_count),
+      .o_aw_valid     (o_aw_valid),
+      .i_aw_ready     (i_aw_ready),
+      .o_aw_addr      (o_aw_addr),
+      .o_aw_len       (o_aw_len),
+      .o_aw_tag       (o_aw_tag),
+      .o_aw_final     (o_aw_final),
+      .o_w_valid      (o_w_valid),
+      .i_w_ready      (i_w_ready),
+      .o_w_data       (o_w_data),
+      .o_w_last       (o_w_last)
+  );
+
+  // Assertions
+  a_issue_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_issue_ready)
+  else $error("band issued without a ready table");
+
+  a_pix_after_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pix_valid |-> pix_ctx.band.role inside {ROLE_LAST, ROLE_ONLY})
+  else $error("output beat from a pass that does not produce output");
+
+endmodule
