@@ -26,3 +26,9 @@ cbf_capture.sv
 cbf_axi_rf_wr.sv
 cbf_capture_writer.sv
 cbf_datapath.sv
+cbf_desc_pkg.sv
+cbf_desc_check.sv
+cbf_desc_seq.sv
+cbf_desc_record.sv
+cbf_desc.sv
+cbf_axi_img.sv

@@ -1,0 +1,534 @@
+// Image port: image bursts and completion records on the write channels,
+// descriptor reads on the read channels
+
+// Image bursts from the datapath and records from the descriptor engine are
+// arbitrated per burst, records first, and every accepted burst pushes {record, tag}
+// into one queue that the W beats follow and the write responses pop, in order. We
+// count the image bursts of each tag from acceptance to response; a tag reads idle
+// one cycle after the error report of its last response, so the engine has taken the
+// error before it may write the tag's record. Descriptor reads are 8-beat bursts on
+// one ID, and a response with nothing outstanding is dropped.
+module cbf_axi_img
+  import cbf_pkg::*;
+#(
+    parameter  int WRITE_QUEUE = 16,
+    parameter  int READ_QUEUE  = 2,
+    localparam int NUM_TAGS    = 1 << TAG_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Image bursts from the datapath
+    input  logic                  i_img_aw_valid,
+    output logic                  o_img_aw_ready,
+    input  addr_t                 i_img_aw_addr,
+    input  logic  [AXI_LEN_W-1:0] i_img_aw_len,
+    input  tag_t                  i_img_aw_tag,
+    input  logic                  i_img_aw_final,
+    input  logic                  i_img_w_valid,
+    output logic                  o_img_w_ready,
+    input  beat_t                 i_img_w_data,
+    input  logic                  i_img_w_last,
+
+    // Image bursts per tag
+    output logic [NUM_TAGS-1:0] o_tag_idle,
+    output logic                o_img_error_valid,
+    output tag_t                o_img_error_tag,
+
+    // Completion records, one beat each
+    input  logic  i_rec_valid,
+    output logic  o_rec_ready,
+    input  addr_t i_rec_addr,
+    input  beat_t i_rec_data,
+    output logic  o_rec_resp_valid,
+    output logic  o_rec_resp_error,
+
+    // Descriptor reads
+    input  logic  i_rd_valid,
+    output logic  o_rd_ready,
+    input  addr_t i_rd_addr,
+    output logic  o_rd_beat_valid,
+    output beat_t o_rd_beat_data,
+    output logic  o_rd_beat_error,
+    output logic  o_rd_beat_last,
+
+    // AXI4 write address
+    output logic                  o_awvalid,
+    input  logic                  i_awready,
+    output addr_t                 o_awaddr,
+    output logic  [AXI_LEN_W-1:0] o_awlen,
+    output logic  [          2:0] o_awsize,
+    output logic  [          1:0] o_awburst,
+    output logic  [ AXI_ID_W-1:0] o_awid,
+    output logic                  o_awlock,
+    output logic  [          3:0] o_awcache,
+    output logic  [          2:0] o_awprot,
+    output logic  [          3:0] o_awqos,
+
+    // AXI4 write data
+    output logic                   o_wvalid,
+    input  logic                   i_wready,
+    output beat_t                  o_wdata,
+    output logic  [AXI_STRB_W-1:0] o_wstrb,
+    output logic                   o_wlast,
+
+    // AXI4 write response
+    input  logic                i_bvalid,
+    output logic                o_bready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // One ID is used, so the returned ID is only checked; SLVERR and DECERR both set
+    // the upper response bit
+    input  logic [AXI_ID_W-1:0] i_bid,
+    input  logic [         1:0] i_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // AXI4 read address
+    output logic                  o_arvalid,
+    input  logic                  i_arready,
+    output addr_t                 o_araddr,
+    output logic  [AXI_LEN_W-1:0] o_arlen,
+    output logic  [          2:0] o_arsize,
+    output logic  [          1:0] o_arburst,
+    output logic  [ AXI_ID_W-1:0] o_arid,
+    output logic                  o_arlock,
+    output logic  [          3:0] o_arcache,
+    output logic  [          2:0] o_arprot,
+    output logic  [          3:0] o_arqos,
+
+    // AXI4 read data
+    input  logic                 i_rvalid,
+    output logic                 o_rready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  [AXI_ID_W-1:0] i_rid,
+    input  logic  [         1:0] i_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  beat_t                i_rdata,
+    input  logic                 i_rlast
+);
+
+  localparam int WQ_W = $clog2(WRITE_QUEUE);
+  localparam int WQ_COUNT_W = $clog2(WRITE_QUEUE + 1);
+  localparam int RQ_COUNT_W = $clog2(READ_QUEUE + 1);
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int PAGE_BYTES = 4096;
+  localparam int PAGE_W = $clog2(PAGE_BYTES);
+  localparam int RECORD_ALIGN_W = $clog2(RECORD_BYTES);
+  localparam int DESC_ALIGN_W = $clog2(DESC_BEATS * BEAT_BYTES);
+  localparam int RESP_ERROR = 1;
+
+  typedef logic [WQ_W-1:0] wq_ptr_t;
+  typedef logic [WQ_COUNT_W-1:0] wq_count_t;
+  typedef logic [RQ_COUNT_W-1:0] rq_count_t;
+
+  initial begin
+    if (WRITE_QUEUE < 2 || WRITE_QUEUE != 2 ** WQ_W) $error("WRITE_QUEUE must be a power of two");
+    if (READ_QUEUE < 1) $error("READ_QUEUE must be at least 1");
+  end
+
+  // Fixed request attributes
+  assign o_awsize  = 3'($clog2(BEAT_BYTES));
+  assign o_awburst = 2'b01;
+  assign o_awid    = '0;
+  assign o_awlock  = 1'b0;
+  assign o_awcache = 4'b0011;
+  assign o_awprot  = 3'b000;
+  assign o_awqos   = 4'd0;
+  assign o_wstrb   = '1;
+  assign o_arsize  = 3'($clog2(BEAT_BYTES));
+  assign o_arburst = 2'b01;
+  assign o_arid    = '0;
+  assign o_arlock  = 1'b0;
+  assign o_arcache = 4'b0011;
+  assign o_arprot  = 3'b000;
+  assign o_arqos   = 4'd0;
+  assign o_arlen   = AXI_LEN_W'(DESC_BEATS - 1);
+
+  // Response channels are ready from the cycle after reset
+  logic ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+    end
+  end
+
+  assign o_bready = ready_r && i_rst_n;
+  assign o_rready = ready_r && i_rst_n;
+
+  // Burst queue: W order from the tail to the W pointer, responses to the B pointer
+  logic      [WRITE_QUEUE-1:0] q_record_r;
+  tag_t      [WRITE_QUEUE-1:0] q_tag_r;
+  wq_ptr_t                     q_tail_r;
+  wq_ptr_t                     q_w_r;
+  wq_ptr_t                     q_b_r;
+  wq_count_t                   q_held_r;
+  wq_count_t                   q_wait_w_r;
+
+  // Address channel and arbitration
+  logic                        awvalid_r;
+  addr_t                       awaddr_r;
+  logic      [  AXI_LEN_W-1:0] awlen_r;
+  logic                        aw_free;
+  logic                        rec_offer;
+  logic                        rec_take;
+  logic                        img_take;
+  logic                        aw_push;
+  logic                        aw_issue;
+  logic                        rec_held_r;
+  beat_t                       rec_data_r;
+
+  assign aw_free = (!awvalid_r || i_awready) && q_held_r != wq_count_t'(WRITE_QUEUE) && i_rst_n;
+  assign rec_offer = i_rec_valid && !rec_held_r;
+  assign o_rec_ready = aw_free && !rec_held_r;
+  assign o_img_aw_ready = aw_free && !rec_offer;
+  assign rec_take = rec_offer && aw_free;
+  assign img_take = i_img_aw_valid && o_img_aw_ready;
+  assign aw_push = rec_take || img_take;
+  assign aw_issue = awvalid_r && i_awready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awvalid_r <= 1'b0;
+    end else if (aw_push) begin
+      awvalid_r <= 1'b1;
+    end else if (i_awready) begin
+      awvalid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_push) begin
+      awaddr_r <= rec_take ? i_rec_addr : i_img_aw_addr;
+      awlen_r  <= rec_take ? '0 : i_img_aw_len;
+    end
+    if (rec_take) begin
+      rec_data_r <= i_rec_data;
+    end
+    if (aw_push) begin
+      q_record_r[q_tail_r] <= rec_take;
+      q_tag_r[q_tail_r]    <= i_img_aw_tag;
+    end
+  end
+
+  assign o_awvalid = awvalid_r && i_rst_n;
+  assign o_awaddr  = awaddr_r;
+  assign o_awlen   = awlen_r;
+
+  // Write data in burst order
+  logic  wvalid_r;
+  beat_t wdata_r;
+  logic  wlast_r;
+  logic  w_free;
+  logic  w_pending;
+  logic  w_head_record;
+  logic  img_w_take;
+  logic  rec_w_load;
+  logic  w_done;
+
+  assign w_free = !wvalid_r || i_wready;
+  assign w_pending = q_wait_w_r != '0;
+  assign w_head_record = q_record_r[q_w_r];
+  assign o_img_w_ready = w_pending && !w_head_record && w_free && i_rst_n;
+  assign img_w_take = i_img_w_valid && o_img_w_ready;
+  assign rec_w_load = w_pending && w_head_record && w_free && i_rst_n;
+  assign w_done = rec_w_load || (img_w_take && i_img_w_last);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wvalid_r   <= 1'b0;
+      rec_held_r <= 1'b0;
+    end else begin
+      if (img_w_take || rec_w_load) begin
+        wvalid_r <= 1'b1;
+      end else if (i_wready) begin
+        wvalid_r <= 1'b0;
+      end
+      if (rec_take) begin
+        rec_held_r <= 1'b1;
+      end else if (rec_w_load) begin
+        rec_held_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (img_w_take || rec_w_load) begin
+      wdata_r <= rec_w_load ? rec_data_r : i_img_w_data;
+      wlast_r <= rec_w_load || i_img_w_last;
+    end
+  end
+
+  assign o_wvalid = wvalid_r && i_rst_n;
+  assign o_wdata  = wdata_r;
+  assign o_wlast  = wlast_r;
+
+  // Write responses, in burst order
+  wq_count_t aw_issued_r;
+  logic      b_take;
+  logic      b_stray;
+  logic      b_record;
+  tag_t      b_tag;
+  logic      b_error;
+
+  assign b_take   = i_bvalid && o_bready && aw_issued_r != '0;
+  assign b_stray  = i_bvalid && o_bready && aw_issued_r == '0;
+  assign b_record = q_record_r[q_b_r];
+  assign b_tag    = q_tag_r[q_b_r];
+  assign b_error  = i_bresp[RESP_ERROR];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_tail_r    <= '0;
+      q_w_r       <= '0;
+      q_b_r       <= '0;
+      q_held_r    <= '0;
+      q_wait_w_r  <= '0;
+      aw_issued_r <= '0;
+    end else begin
+      if (aw_push) begin
+        q_tail_r <= q_tail_r + 1'b1;
+      end
+      if (w_done) begin
+        q_w_r <= q_w_r + 1'b1;
+      end
+      if (b_take) begin
+        q_b_r <= q_b_r + 1'b1;
+      end
+      q_held_r    <= q_held_r + wq_count_t'(aw_push) - wq_count_t'(b_take);
+      q_wait_w_r  <= q_wait_w_r + wq_count_t'(aw_push) - wq_count_t'(w_done);
+      aw_issued_r <= aw_issued_r + wq_count_t'(aw_issue) - wq_count_t'(b_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rec_resp_valid  <= 1'b0;
+      o_img_error_valid <= 1'b0;
+    end else begin
+      o_rec_resp_valid  <= b_take && b_record;
+      o_img_error_valid <= b_take && !b_record && b_error;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_rec_resp_error <= b_error;
+    o_img_error_tag  <= b_tag;
+  end
+
+  // Image bursts outstanding per tag
+  wq_count_t [NUM_TAGS-1:0] tag_count_r;
+  logic      [NUM_TAGS-1:0] idle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_count_r <= '0;
+      idle_r      <= '1;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        tag_count_r[t] <= tag_count_r[t]
+            + wq_count_t'(img_take && i_img_aw_tag == tag_t'(t))
+            - wq_count_t'(b_take && !b_record && b_tag == tag_t'(t));
+        idle_r[t] <= tag_count_r[t] == '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      o_tag_idle[t] = idle_r[t] && tag_count_r[t] == '0;
+    end
+  end
+
+  // Descriptor reads
+  logic      arvalid_r;
+  addr_t     araddr_r;
+  rq_count_t rd_held_r;
+  rq_count_t rd_issued_r;
+  logic      rd_take;
+  logic      ar_issue;
+  logic      r_take;
+  logic      r_stray;
+  logic      r_end;
+
+  assign o_rd_ready = (!arvalid_r || i_arready) && rd_held_r != rq_count_t'(READ_QUEUE) && i_rst_n;
+  assign rd_take = i_rd_valid && o_rd_ready;
+  assign ar_issue = arvalid_r && i_arready;
+  assign r_take = i_rvalid && o_rready && rd_issued_r != '0;
+  assign r_stray = i_rvalid && o_rready && rd_issued_r == '0;
+  assign r_end = r_take && i_rlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arvalid_r   <= 1'b0;
+      rd_held_r   <= '0;
+      rd_issued_r <= '0;
+    end else begin
+      if (rd_take) begin
+        arvalid_r <= 1'b1;
+      end else if (i_arready) begin
+        arvalid_r <= 1'b0;
+      end
+      rd_held_r   <= rd_held_r + rq_count_t'(rd_take) - rq_count_t'(r_end);
+      rd_issued_r <= rd_issued_r + rq_count_t'(ar_issue) - rq_count_t'(r_end);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_take) begin
+      araddr_r <= i_rd_addr;
+    end
+  end
+
+  assign o_arvalid = arvalid_r && i_rst_n;
+  assign o_araddr  = araddr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rd_beat_valid <= 1'b0;
+    end else begin
+      o_rd_beat_valid <= r_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_take) begin
+      o_rd_beat_data  <= i_rdata;
+      o_rd_beat_error <= i_rresp[RESP_ERROR];
+      o_rd_beat_last  <= i_rlast;
+    end
+  end
+
+  // Assertions
+
+  // Requests hold until accepted, and nothing is offered or accepted in reset
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_awvalid && !i_awready |=> o_awvalid && $stable(
+      o_awaddr
+  ) && $stable(
+      o_awlen
+  ))
+  else $error("AW changed before it was accepted");
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_wvalid && !i_wready |=> o_wvalid && $stable(
+      o_wdata
+  ) && $stable(
+      o_wlast
+  ))
+  else $error("W changed before it was accepted");
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_arvalid && !i_arready |=> o_arvalid && $stable(
+      o_araddr
+  ))
+  else $error("AR changed before it was accepted");
+
+  a_reset_quiet :
+  assert property (@(posedge i_clk)
+                   !i_rst_n |-> !o_awvalid && !o_wvalid && !o_arvalid && !o_bready && !o_rready
+                   && !o_img_aw_ready && !o_img_w_ready && !o_rec_ready && !o_rd_ready)
+  else $error("AXI valid or ready in reset");
+
+  // Responses belong to outstanding bursts on ID 0
+  a_b_stray :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !b_stray)
+  else $error("write response with no burst outstanding, dropped");
+
+  a_r_stray :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !r_stray)
+  else $error("read beat with no burst outstanding, dropped");
+
+  a_b_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> i_bid == '0)
+  else $error("write response on an unused ID");
+
+  a_r_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> i_rid == '0)
+  else $error("read beat on an unused ID");
+
+  // Queue bounds and tag counts
+  a_queue_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   q_held_r <= wq_count_t'(WRITE_QUEUE) && q_wait_w_r <= q_held_r
+                   && aw_issued_r <= q_held_r && rd_issued_r <= rd_held_r)
+  else $error("image port queue count out of range");
+
+  a_tag_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   b_take && !b_record |-> tag_count_r[b_tag] != '0)
+  else $error("image response for a tag with no burst outstanding");
+
+  a_record_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_w_load |-> rec_held_r)
+  else $error("record beat due with no record held");
+
+  // Bursts stay inside one 4 KiB page and records and descriptors are aligned
+  a_image_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   img_take |-> i_img_aw_len < AXI_LEN_W'(MAX_BURST)
+                   && int'(i_img_aw_addr[PAGE_W-1:0]) + (int'(i_img_aw_len) + 1) * BEAT_BYTES
+                   <= PAGE_BYTES && i_img_aw_addr[$clog2(
+      BEAT_BYTES
+  )-1:0] == '0)
+  else $error("image burst crosses a 4 KiB page or is misaligned");
+
+  a_record_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rec_take |-> i_rec_addr[RECORD_ALIGN_W-1:0] == '0)
+  else $error("record address not aligned");
+
+  a_desc_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rd_take |-> i_rd_addr[DESC_ALIGN_W-1:0] == '0)
+  else $error("descriptor address not aligned");
+
+  // Image W beats match their burst length
+  logic [WRITE_QUEUE-1:0][AXI_LEN_W-1:0] q_len_r;
+  logic [AXI_LEN_W-1:0] w_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (img_take) begin
+      q_len_r[q_tail_r] <= i_img_aw_len;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_beat_r <= '0;
+    end else if (img_w_take) begin
+      w_beat_r <= i_img_w_last ? '0 : w_beat_r + 1'b1;
+    end
+  end
+
+  a_w_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   img_w_take |-> i_img_w_last == (w_beat_r == q_len_r[q_w_r]))
+  else $error("image burst with the wrong number of W beats");
+
+  // No image burst of a tag follows its ensemble's final burst until the tag is idle
+  logic [NUM_TAGS-1:0] final_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      final_r <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (img_take && i_img_aw_final && i_img_aw_tag == tag_t'(t)) begin
+          final_r[t] <= 1'b1;
+        end else if (o_tag_idle[t]) begin
+          final_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_after_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) img_take |-> !final_r[i_img_aw_tag])
+  else $error("image burst after the final burst of its ensemble");
+
+endmodule
