@@ -338,11 +338,11 @@ A descriptor is 512 bytes (eight beats) of little-endian 32-bit words.
    * - 16 + 2a
      - [23:0]
      - sine of angle ``a``
-     - signed Q2.22, bits [31:24] copies of bit 23
+     - signed Q2.22 in bits [23:0], bits [31:24] ignored
    * - 17 + 2a
      - [23:0]
      - cosine of angle ``a``
-     - signed Q2.22, bits [31:24] copies of bit 23
+     - signed Q2.22 in bits [23:0], bits [31:24] ignored
    * - 80 to 111
      - halfword ``j``
      - window entry ``j`` (0 to 63), at byte ``320 + 2j``
@@ -861,6 +861,18 @@ Settled cases
        ``CNT_DROP_FIFO`` count it
    * - record words 7 to 15
      - written as 0
+   * - a second halt while halted
+     - ``HALT_CAUSE`` shows the latest cause
+   * - ``CNT_OUT_SAT``
+     - counted as pixels leave the array, including those of an ensemble whose
+       record write fails
+   * - ``STATUS.BUSY``
+     - set while any ensemble is between its ticket and its record
+   * - ``DESC_TAIL`` at an epoch end
+     - sampled when the frame domain's epoch-end report reaches the engine, a few
+       cycles after the register write that ends the epoch. Software queues the
+       descriptors of the ending epoch before that write, and those of the next one
+       only once ``STATUS`` shows the arming complete
 
 Errors and aborts
 -----------------
