@@ -32,3 +32,12 @@ cbf_desc_seq.sv
 cbf_desc_record.sv
 cbf_desc.sv
 cbf_axi_img.sv
+cbf_sched_pkg.sv
+cbf_sched_fifo.sv
+cbf_sched_range.sv
+cbf_sched_front.sv
+cbf_sched_fetch.sv
+cbf_sched_band.sv
+cbf_sched_track.sv
+cbf_axi_rf_rd.sv
+cbf_sched.sv

@@ -1,0 +1,1568 @@
+// Scheduler test bench: descriptor engine, capture, datapath stand-in, RF memory and checks
+
+#include <svdpi.h>
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../../model/cbf_model.h"
+
+namespace {
+
+enum Obs {
+  kObsTicketReady = 0,
+  kObsDoneValid,
+  kObsDoneTag,
+  kObsDoneStatus,
+  kObsDoneDropped,
+  kObsPrepValid,
+  kObsPrepBank,
+  kObsPrepTag,
+  kObsPrepAngle,
+  kObsPrepRole,
+  kObsPrepRow,
+  kObsPrepImgRow,
+  kObsPrepTileBand,
+  kObsPrepLength,
+  kObsPrepPosOff,
+  kObsPrepLast,
+  kObsIssue,
+  kObsWrValid,
+  kObsWrPos,
+  kObsWrBeat,
+  kObsDpAbortValid,
+  kObsDpAbortTag,
+  kObsArValid,
+  kObsArAddrLow,
+  kObsArAddrHigh,
+  kObsArLen,
+  kObsArAttr,
+  kObsRReady,
+  kObsPerf,
+  kObsAllocGrant,
+  kObsAllocDrop,
+  kObsAllocSlot,
+  kObsRefused,
+  kObsDiscardDone,
+  kObsDiscardCount,
+  kObsFreeCount,
+  kObsClaimValid,
+  kObsClaimSlot,
+  kObsFreeValid,
+  kObsFreeSlot,
+  kObsArReady,
+  kObsRValid,
+  kObsResetN,
+  kObsTicketValid,
+  kNumObs
+};
+
+enum Drv {
+  kDrvTicketValid = 0,
+  kDrvTicketBank,
+  kDrvTicketTag,
+  kDrvTicketEpoch,
+  kDrvTicketSeq0,
+  kDrvTicketNum,
+  kDrvTicketKind,
+  kDrvTicketLimit,
+  kDrvDoneReady,
+  kDrvAbortValid,
+  kDrvAbortTag,
+  kDrvCfgLoad,
+  kDrvCfgReady,
+  kDrvAllocValid,
+  kDrvAllocEpoch,
+  kDrvAllocSeq,
+  kDrvCompleteValid,
+  kDrvCompleteSlot,
+  kDrvCompleteLength,
+  kDrvCompleteStatus,
+  kDrvPrepReady,
+  kDrvIssueReady,
+  kDrvReadDone,
+  kDrvBusy,
+  kDrvCredit,
+  kDrvArReady,
+  kDrvRValid,
+  kDrvRResp,
+  kDrvRLast,
+  kDrvRId,
+  kDrvReset,
+  kNumDrv
+};
+
+enum Kind { kRun = 0, kSkip = 1, kCut = 2, kEpoch = 3 };
+enum Status {
+  kOk = 0,
+  kDropped = 1,
+  kAllDropped = 2,
+  kRfReadErr = 3,
+  kImgWriteErr = 4,
+  kCapWriteErr = 5,
+  kInvalid = 6,
+  kEpochEnd = 7
+};
+enum Fate { kFateOk = 0, kFateFifoDrop = 1, kFateWriteErr = 2 };
+enum Role { kRoleFirst = 0, kRoleMiddle = 1, kRoleLast = 2, kRoleOnly = 3 };
+
+const char* const kKindName[4] = {"run", "skip", "cut", "epoch"};
+
+constexpr uint64_t kAcqBase = 0x1234000000ULL;
+constexpr int kSlots = 64;
+constexpr int kLatency = 144;  // 300 ns at 480 MHz
+constexpr int kShortLatency = 12;  // lets landings meet bands still reading
+constexpr int kCredits = 4;
+constexpr int kAbortReach = 4;  // cycles from an abort to the last read or band it may start
+constexpr int kOutLatency = 20;  // issue to the output stage's first beat, at least
+constexpr int kCfgLoad = 40;
+constexpr int kResetCycles = 8;
+constexpr long kWatchdog = 200000;
+
+uint64_t mix64(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ULL;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
+  return x ^ (x >> 31);
+}
+
+struct Geometry {
+  int channels = 0;
+  int depths = 0;
+  int row_beats = 0;
+  int beat_channels = 0;
+  int tile_rows = 0;
+  int buf_depth = 0;
+  int pairs() const { return channels / 2; }
+  int half() const { return channels / 4; }
+  int tile_bands() const { return tile_rows / depths; }
+  int row_bytes() const { return row_beats * 64; }
+  int burst_beats() const { return 4 * row_beats; }
+  int build() const { return depths + 7 + half() + 24; }
+};
+
+struct Acq {
+  int epoch = 0;
+  int seq = 0;
+  long start = 0;
+  int length = 0;
+  int fate = kFateOk;
+  int duration = 0;
+  int id = 0;
+  bool started = false;
+  bool granted = false;
+  bool completed = false;
+  int slot = -1;
+  int owner = -1;
+  bool claimed = false;
+  bool freed = false;
+};
+
+struct Item {
+  int kind = kRun;
+  int epoch = 0;
+  int seq0 = 0;
+  int num = 0;
+  int limit = 0;
+  cbf::EnsembleParams params{};
+  cbf::Derived derived{};
+  int bank = -1;
+  int tag = 0;
+  int engine_abort_after = -1;
+  int rf_error_burst = -1;
+  std::vector<int> acq;  // per angle, index into the acquisition list or -1
+  // progress
+  bool sent = false;
+  bool accepted = false;
+  bool done = false;
+  long accept_cycle = -1;
+  int expected_status = kOk;
+  uint32_t expected_dropped = 0;
+  bool runs = false;
+  int abort_cause = 0;
+  long abort_cycle = -1;
+  int bursts = 0;
+  int outstanding = 0;
+  int first_band = 0;
+  int num_bands = 0;
+  int issued = 0;
+  int expected_discard = 0;
+  std::string note;
+};
+
+struct Band {
+  int item = 0;
+  int angle = 0;
+  int acq = 0;
+  int role = 0;
+  int row = 0;
+  int img_row = 0;
+  int tile_band = 0;
+  int length = 0;
+  bool last = false;
+  bool output = false;
+  bool angle_end = false;
+  int pos_off = -1;
+  bool prepped = false;
+  bool issued = false;
+  bool read_done = false;
+  bool credit_back = false;
+  bool aborted = false;
+  long issue_cycle = -1;
+  std::vector<uint8_t> need;
+};
+
+struct Burst {
+  int item = -1;
+  int slot = 0;
+  int row = 0;
+  int id = 0;
+  long ready = 0;
+  int beat = 0;
+  bool error = false;
+};
+
+struct Stats {
+  long first_issue = -1;
+  long last_issue = -1;
+  long busy = 0;
+  long starved = 0;
+  long stall_rows = 0;
+  long stall_out = 0;
+  long angles = 0;
+  long issued = 0;
+};
+
+class Bench {
+ public:
+  Bench(int seed, const Geometry& g, const std::string& test, int verbose)
+      : seed_(seed), g_(g), rng_(mix64(static_cast<uint64_t>(seed) * 7919 + 11)), verbose_(verbose) {
+    if (test == "all") {
+      phases_ = {"basic", "kinds", "edge", "span", "flood", "errors"};
+      if (g_.channels == 128) phases_.push_back("perf");
+    } else {
+      phases_ = {test};
+    }
+    std::printf("scheduler test: seed %d, %d channels x %d depths, phases:", seed_, g_.channels, g_.depths);
+    for (const std::string& p : phases_) std::printf(" %s", p.c_str());
+    std::printf("\n");
+    start_phase();
+  }
+
+  int cfg_field(int bank, int field, int index) const;
+  int step(const int* obs, const svBitVecVal* wr, int* drv, svBitVecVal* rdata);
+  int finish();
+
+ private:
+  int rand_int(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+  void error(const char* fmt, ...);
+
+  // Scenarios
+  void start_phase();
+  void reset_state();
+  cbf::EnsembleParams make_params(int num, double max_sin, int rows_max);
+  bool legal(const cbf::EnsembleParams& p) const;
+  int add_item(int kind, int epoch, int seq0, int num, int limit, const cbf::EnsembleParams& p);
+  int add_acq(int epoch, int seq, long start, int length, int fate, int duration);
+  void add_ensemble(int epoch, int* seq, long* time, const cbf::EnsembleParams& p, int gap_lo, int gap_hi,
+                    double p_drop, int length, const char* note);
+  void add_epoch_end(int epoch, int total);
+  void build_basic();
+  void build_kinds();
+  void build_edge();
+  void build_span();
+  void build_flood();
+  void build_errors();
+  void build_perf();
+  void build_throughput(int k, bool alternate);
+
+  // Cycle behaviour
+  void observe(const int* obs, const svBitVecVal* wr);
+  void drive(int* drv, svBitVecVal* rdata);
+  void on_accept(int i);
+  void on_prep(const int* obs);
+  void on_issue();
+  void on_land(const int* obs, const svBitVecVal* wr);
+  void on_ar(const int* obs);
+  void on_done(const int* obs);
+  void plan_bands(int i);
+  void check_band_rows(Band& b);
+  void abort_item(int i, int cause, long at);
+  int item_of_tag(int tag) const;
+  int beat_sample(int id, int row, int beat, int ch) const;
+  bool phase_complete() const;
+  void report_phase(int free_count);
+
+  int seed_;
+  Geometry g_;
+  std::mt19937_64 rng_;
+  int verbose_;
+  int errors_ = 0;
+  long cycle_ = 0;
+  long phase_start_ = 0;
+  long last_progress_ = 0;
+  std::vector<std::string> phases_;
+  size_t phase_ = 0;
+  int reset_left_ = 0;
+  long out_of_reset_ = 0;
+  bool finished_ = false;
+
+  // Scenario content
+  std::vector<Item> items_;
+  std::vector<Acq> acqs_;
+  std::vector<Band> bands_;
+  int next_acq_id_ = 1;
+  int ensembles_ = 0;
+  bool measure_ = false;
+
+  // Engine
+  size_t next_item_ = 0;
+  int last_epoch_item_ = -1;
+  long discard_due_ = -1;
+  int loaded_for_[2] = {-1, -1};
+  long cfg_ready_at_[2] = {0, 0};
+  bool cfg_load_[2] = {false, false};
+  cbf::EnsembleParams bank_params_[2]{};
+  cbf::Derived bank_derived_[2]{};
+  bool ticket_driven_ = false;
+  bool done_ready_driven_ = false;
+  int abort_pending_ = -1;
+  int recovery_item_ = -1;
+  bool abort_driven_ = false;
+  int abort_tag_driven_ = 0;
+  std::deque<int> order_;  // accepted ensembles awaiting done
+
+  // Capture
+  size_t next_start_ = 0;
+  int alloc_driven_ = -1;
+  std::deque<std::pair<long, int>> completions_;
+  int complete_driven_ = -1;
+  int slot_acq_[kSlots];
+
+  // Datapath stand-in
+  size_t next_prep_ = 0;
+  std::deque<std::pair<int, long>> prepared_;  // band, ready cycle
+  bool prep_ready_driven_ = false;
+  bool issue_ready_driven_ = false;
+  long last_issue_ = -1000000;
+  std::deque<std::pair<long, int>> read_dones_;
+  std::deque<std::pair<long, int>> credits_;
+  long last_credit_time_ = 0;
+  int outputs_used_ = 0;
+  long prev_issue_ = -1000000;
+  std::vector<int> in_flight_;
+  std::deque<std::pair<long, int>> abort_checks_;  // cycle, band
+  long last_pulse_[8];
+  long prep_rise_ = -1;
+  bool prev_prep_valid_ = false;
+  bool prev_prep_take_ = false;
+
+  // Buffer contents as landed: acquisition id and row per position and beat
+  std::vector<int> content_id_;
+  std::vector<int> content_row_;
+
+  // RF memory
+  std::deque<Burst> bursts_;
+  bool ar_ready_driven_ = false;
+  bool r_driven_ = false;
+  bool r_last_driven_ = false;
+  long ar_rise_ = -1;
+  bool prev_ar_valid_ = false;
+  bool prev_ar_take_ = false;
+  double p_rvalid_ = 0.7;
+  double p_arready_ = 0.8;
+  int latency_ = kLatency;
+  int drain_max_ = 60;
+  uint32_t rdata_[16];
+
+  Stats stats_;
+};
+
+void Bench::error(const char* fmt, ...) {
+  ++errors_;
+  if (errors_ > 20) return;
+  va_list args;
+  va_start(args, fmt);
+  std::printf("ERROR cycle %ld [%s]: ", cycle_, phases_[std::min(phase_, phases_.size() - 1)].c_str());
+  std::vprintf(fmt, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+// Scenario building
+
+bool Bench::legal(const cbf::EnsembleParams& p) const {
+  if (p.row_count < 8 || p.row_count % 8 != 0 || p.first_row + p.row_count > 4096) return false;
+  for (int a = 0; a < p.num_angles; ++a) {
+    double s = p.sin_code[a] / double(1 << 22);
+    double c = p.cos_code[a] / double(1 << 22);
+    if (c < 0.5 || c > 1.0 || std::abs(s) > 0.5) return false;
+  }
+  return cbf::band_span_ok(p, g_.channels);
+}
+
+cbf::EnsembleParams Bench::make_params(int num, double max_sin, int rows_max) {
+  cbf::EnsembleParams p{};
+  for (int tries = 0; tries < 1000; ++tries) {
+    p = cbf::EnsembleParams{};
+    p.num_angles = num;
+    for (int a = 0; a < 32; ++a) {
+      double s = (a < num) ? std::uniform_real_distribution<double>(-max_sin, max_sin)(rng_) : 0.1;
+      double c = std::sqrt(1.0 - s * s);
+      p.sin_code[a] = int32_t(std::lround(s * (1 << 22)));
+      p.cos_code[a] = int32_t(std::lround(c * (1 << 22)));
+    }
+    p.k = uint32_t(rand_int(2 * 4096, 6 * 4096));
+    p.fnum = uint32_t(rand_int(14, 32));
+    p.t0 = rand_int(-4 * 256, 12 * 256);
+    p.row_count = 8 * rand_int(1, std::max(1, rows_max / 8));
+    p.first_row = rand_int(0, std::min(600, 4096 - p.row_count));
+    for (int j = 0; j < 64; ++j) p.window[j] = uint16_t(chance(0.1) ? 0 : rand_int(1, 1023));
+    if (legal(p)) return p;
+  }
+  error("no legal descriptor found");
+  return p;
+}
+
+int Bench::add_item(int kind, int epoch, int seq0, int num, int limit, const cbf::EnsembleParams& p) {
+  Item it;
+  it.kind = kind;
+  it.epoch = epoch;
+  it.seq0 = seq0;
+  it.num = num;
+  it.limit = limit;
+  it.params = p;
+  it.params.num_angles = std::max(num, 1);
+  it.derived = cbf::derive(it.params, g_.channels);
+  if (kind != kEpoch) {
+    it.tag = ensembles_ % 8;
+    it.bank = ensembles_ % 2;
+    ++ensembles_;
+  }
+  items_.push_back(it);
+  return int(items_.size()) - 1;
+}
+
+int Bench::add_acq(int epoch, int seq, long start, int length, int fate, int duration) {
+  Acq a;
+  a.epoch = epoch;
+  a.seq = seq;
+  a.start = start;
+  a.length = length;
+  a.fate = fate;
+  a.duration = duration;
+  a.id = next_acq_id_++ & 0x1FFF;
+  if (a.id == 0) a.id = next_acq_id_++ & 0x1FFF;
+  acqs_.push_back(a);
+  return int(acqs_.size()) - 1;
+}
+
+void Bench::add_ensemble(int epoch, int* seq, long* time, const cbf::EnsembleParams& p, int gap_lo, int gap_hi,
+                         double p_drop, int length, const char* note) {
+  int i = add_item(kRun, epoch, *seq, p.num_angles, 0, p);
+  items_[i].note = note;
+  for (int a = 0; a < p.num_angles; ++a) {
+    int fate = chance(p_drop) ? kFateFifoDrop : kFateOk;
+    int len = length > 0 ? length : rand_int(std::max(1, p.first_row / 2), 4096);
+    int k = add_acq(epoch, *seq, *time, len, fate, rand_int(50, 400));
+    items_[i].acq.push_back(k);
+    ++*seq;
+    *time += rand_int(gap_lo, gap_hi);
+  }
+}
+
+void Bench::add_epoch_end(int epoch, int total) {
+  cbf::EnsembleParams p{};
+  int i = add_item(kEpoch, epoch, 0, 0, total, p);
+  items_[i].note = "epoch end";
+}
+
+void Bench::build_basic() {
+  add_epoch_end(0, 0);
+  latency_ = kShortLatency;
+  int seq = 0;
+  long time = 20;
+  int count = g_.channels == 128 ? 4 : 8;
+  for (int e = 0; e < count; ++e) {
+    int num = rand_int(1, g_.channels == 128 ? 3 : 6);
+    cbf::EnsembleParams p = make_params(num, 0.34, g_.channels == 128 ? 200 : 700);
+    add_ensemble(1, &seq, &time, p, 100, 600, 0.12, 0, "basic");
+  }
+  add_epoch_end(1, seq);
+}
+
+void Bench::build_kinds() {
+  add_epoch_end(0, 0);
+  int seq = 0;
+  long time = 20;
+  int rows = g_.channels == 128 ? 96 : 400;
+  // Ensemble with dropped angles
+  cbf::EnsembleParams p = make_params(4, 0.34, rows);
+  add_ensemble(1, &seq, &time, p, 50, 200, 0.0, 0, "dropped angles");
+  acqs_[items_.back().acq[1]].fate = kFateFifoDrop;
+  acqs_[items_.back().acq[3]].fate = kFateFifoDrop;
+  // Invalid descriptor: its acquisitions are taken and freed
+  p = make_params(3, 0.34, rows);
+  add_ensemble(1, &seq, &time, p, 50, 200, 0.0, 0, "skip");
+  items_.back().kind = kSkip;
+  // Capture write error
+  p = make_params(3, 0.34, rows);
+  add_ensemble(1, &seq, &time, p, 50, 200, 0.0, 0, "write error");
+  acqs_[items_.back().acq[2]].fate = kFateWriteErr;
+  acqs_[items_.back().acq[0]].fate = kFateFifoDrop;
+  // Every angle dropped
+  p = make_params(2, 0.34, rows);
+  add_ensemble(1, &seq, &time, p, 50, 200, 1.0, 0, "all dropped");
+  // Normal one, then an ensemble cut by the epoch end after two of its four starts
+  p = make_params(2, 0.34, rows);
+  add_ensemble(1, &seq, &time, p, 50, 200, 0.0, 0, "normal");
+  p = make_params(4, 0.34, rows);
+  int cut = add_item(kCut, 1, seq, 4, seq + 2, p);
+  items_[cut].note = "cut";
+  for (int a = 0; a < 4; ++a) {
+    if (a < 2) {
+      items_[cut].acq.push_back(add_acq(1, seq, time, 200, a == 1 ? kFateFifoDrop : kFateOk, 100));
+      ++seq;
+      time += 100;
+    } else {
+      items_[cut].acq.push_back(-1);
+    }
+  }
+  add_epoch_end(1, seq);
+  // Epoch 2: one ensemble, then three starts no ensemble takes
+  seq = 0;
+  p = make_params(3, 0.34, rows);
+  add_ensemble(2, &seq, &time, p, 50, 200, 0.0, 0, "before leftovers");
+  for (int k = 0; k < 3; ++k) {
+    add_acq(2, seq++, time, 100, k == 1 ? kFateFifoDrop : kFateOk, 100);
+    time += 80;
+  }
+  add_epoch_end(2, seq);
+  items_.back().expected_discard = 3;
+  // Epoch 3 starts T slots on
+  seq = 0;
+  p = make_params(3, 0.34, rows);
+  add_ensemble(3, &seq, &time, p, 50, 200, 0.0, 0, "after leftovers");
+  add_epoch_end(3, seq);
+}
+
+void Bench::build_edge() {
+  add_epoch_end(0, 0);
+  latency_ = kShortLatency;
+  int seq = 0;
+  long time = 20;
+  int span = g_.channels == 128 ? 160 : 600;
+  // Time zero 250 rows late: the first bands need no rows at all
+  cbf::EnsembleParams p = make_params(2, 0.34, span);
+  p.t0 = 250 * 256;
+  p.first_row = 0;
+  p.row_count = 8 * (span / 8);
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 1200, "t0 +250");
+  // Delays past a short acquisition: the last bands need no rows
+  p = make_params(2, 0.34, span);
+  p.first_row = 1000;
+  p.row_count = 8 * (span / 8);
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 1100, "past the acquisition");
+  // Acquisition of one row, and rows ending at 4095
+  p = make_params(1, 0.34, 64);
+  p.first_row = 0;
+  p.row_count = 64;
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 1, "one row");
+  p = make_params(2, 0.34, span);
+  p.row_count = 8 * (span / 8);
+  p.first_row = 4096 - p.row_count;
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "last rows");
+  // Negative time zero, delays run ahead of the rows
+  p = make_params(2, 0.34, span);
+  p.t0 = -300 * 256;
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 0, "t0 -300");
+  // A tile boundary with several angles
+  p = make_params(3, 0.34, 8);
+  p.first_row = 200;
+  p.row_count = g_.channels == 128 ? 528 : 1040;
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 0, "two tiles");
+  add_epoch_end(1, seq);
+}
+
+void Bench::build_span() {
+  add_epoch_end(0, 0);
+  int seq = 0;
+  long time = 20;
+  // The largest K the acceptance rule takes, for a few angle and F-number pairs
+  const double sines[3] = {0.5, 0.34, 0.0};
+  const int fnums[3] = {16, 8, 32};
+  for (int v = 0; v < 3; ++v) {
+    cbf::EnsembleParams p = make_params(2, 0.34, g_.channels == 128 ? 96 : 300);
+    for (int a = 0; a < 2; ++a) {
+      double s = (a == 0 ? 1 : -1) * sines[v];
+      p.sin_code[a] = int32_t(std::lround(s * (1 << 22)));
+      p.cos_code[a] = int32_t(std::lround(std::sqrt(1 - s * s) * (1 << 22)));
+    }
+    p.fnum = uint32_t(fnums[v]);
+    p.first_row = 2000;
+    p.t0 = 0;
+    int best = -1;
+    for (int k = 65535; k >= 1; k -= (k > 4096 ? 97 : 1)) {
+      p.k = uint32_t(k);
+      if (legal(p)) {
+        best = k;
+        break;
+      }
+    }
+    while (best > 0 && best < 65535) {
+      p.k = uint32_t(best + 1);
+      if (!legal(p)) break;
+      ++best;
+    }
+    p.k = uint32_t(best);
+    cbf::Derived d = cbf::derive(p, g_.channels);
+    std::printf("span: sin %.2f F %d/16 largest K %d (%.3f), TX_ROWS %d\n", sines[v], fnums[v], best,
+                best / 4096.0, cbf::tx_rows(p, d, g_.channels));
+    add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "largest span");
+  }
+  add_epoch_end(1, seq);
+}
+
+void Bench::build_flood() {
+  add_epoch_end(0, 0);
+  latency_ = kShortLatency;
+  p_rvalid_ = 1.0;
+  int seq = 0;
+  long time = 20;
+  // Starts come faster than ensembles finish, so the ring fills and drops whole acquisitions
+  for (int e = 0; e < 12; ++e) {
+    cbf::EnsembleParams p = make_params(6, 0.34, g_.channels == 128 ? 64 : 200);
+    add_ensemble(1, &seq, &time, p, 2, 10, 0.05, 0, "flood");
+  }
+  add_epoch_end(1, seq);
+}
+
+void Bench::build_errors() {
+  add_epoch_end(0, 0);
+  int seq = 0;
+  long time = 20;
+  int rows = g_.channels == 128 ? 160 : 600;
+  for (int e = 0; e < 6; ++e) {
+    cbf::EnsembleParams p = make_params(e == 0 ? 1 : 3, 0.34, rows);
+    p.row_count = std::max(p.row_count, 64);
+    add_ensemble(1, &seq, &time, p, 20, 60, 0.0, 0, "errors");
+  }
+  int base = 1;
+  // Read error on the first read of an ensemble, made while the one before drains
+  items_[base + 1].rf_error_burst = 0;
+  // Image write error part way through an ensemble
+  items_[base + 3].engine_abort_after = 5;
+  // Read error in the middle of an ensemble
+  items_[base + 4].rf_error_burst = 7;
+  add_epoch_end(1, seq);
+}
+
+void Bench::build_perf() { build_throughput(4 * 4096, false); }
+
+void Bench::build_throughput(int k, bool alternate) {
+  add_epoch_end(0, 0);
+  int seq = 0;
+  long time = 20;
+  measure_ = true;
+  p_rvalid_ = 0.9;
+  p_arready_ = 0.9;
+  drain_max_ = 40;
+  for (int e = 0; e < 2; ++e) {
+    cbf::EnsembleParams p = make_params(8, 0.34, 8);
+    for (int a = 0; a < 8; ++a) {
+      // Alternating order puts a small angle between two large ones
+      const int mixed[8] = {0, 4, 7, 3, 1, 5, 6, 2};
+      int step = alternate ? mixed[a] : a;
+      double deg = -20.0 + 40.0 * step / 7.0;
+      double s = std::sin(deg * 3.14159265358979 / 180.0);
+      p.sin_code[a] = int32_t(std::lround(s * (1 << 22)));
+      p.cos_code[a] = int32_t(std::lround(std::sqrt(1 - s * s) * (1 << 22)));
+    }
+    p.k = uint32_t(k);
+    p.fnum = 16;
+    p.t0 = 0;
+    p.first_row = 0;
+    p.row_count = 2560;
+    if (!legal(p)) error("perf descriptor rejected");
+    add_ensemble(1, &seq, &time, p, 1, 2, 0.0, 2560, "perf");
+    for (int a = 0; a < 8; ++a) acqs_[items_.back().acq[a]].duration = 10;
+  }
+  add_epoch_end(1, seq);
+}
+
+void Bench::reset_state() {
+  items_.clear();
+  acqs_.clear();
+  bands_.clear();
+  ensembles_ = 0;
+  measure_ = false;
+  next_item_ = 0;
+  last_epoch_item_ = -1;
+  discard_due_ = -1;
+  loaded_for_[0] = loaded_for_[1] = -1;
+  cfg_ready_at_[0] = cfg_ready_at_[1] = 0;
+  cfg_load_[0] = cfg_load_[1] = false;
+  ticket_driven_ = false;
+  done_ready_driven_ = false;
+  abort_pending_ = -1;
+  recovery_item_ = -1;
+  abort_driven_ = false;
+  order_.clear();
+  next_start_ = 0;
+  alloc_driven_ = -1;
+  completions_.clear();
+  complete_driven_ = -1;
+  for (int s = 0; s < kSlots; ++s) slot_acq_[s] = -1;
+  next_prep_ = 0;
+  prepared_.clear();
+  prep_ready_driven_ = false;
+  issue_ready_driven_ = false;
+  last_issue_ = -1000000;
+  read_dones_.clear();
+  credits_.clear();
+  last_credit_time_ = 0;
+  outputs_used_ = 0;
+  prev_issue_ = -1000000;
+  in_flight_.clear();
+  abort_checks_.clear();
+  for (long& p : last_pulse_) p = -1000000;
+  prep_rise_ = -1;
+  prev_prep_valid_ = false;
+  prev_prep_take_ = false;
+  content_id_.assign(size_t(g_.buf_depth) * g_.row_beats, -1);
+  content_row_.assign(size_t(g_.buf_depth) * g_.row_beats, -1);
+  bursts_.clear();
+  ar_ready_driven_ = false;
+  r_driven_ = false;
+  r_last_driven_ = false;
+  ar_rise_ = -1;
+  prev_ar_valid_ = false;
+  prev_ar_take_ = false;
+  p_rvalid_ = 0.7;
+  p_arready_ = 0.8;
+  latency_ = kLatency;
+  drain_max_ = 60;
+  stats_ = Stats{};
+}
+
+void Bench::start_phase() {
+  reset_state();
+  const std::string& name = phases_[phase_];
+  if (name == "basic") {
+    build_basic();
+  } else if (name == "kinds") {
+    build_kinds();
+  } else if (name == "edge") {
+    build_edge();
+  } else if (name == "span") {
+    build_span();
+  } else if (name == "flood") {
+    build_flood();
+  } else if (name == "errors") {
+    build_errors();
+  } else if (name == "perf") {
+    build_perf();
+  } else if (name == "perf9") {
+    // Above the stall-free range: angle and tile changes wait for rows
+    build_throughput(36454, false);
+  } else if (name == "perf9alt") {
+    build_throughput(36454, true);
+  } else {
+    error("unknown test %s", name.c_str());
+  }
+  // Acquisition start times are relative to the phase
+  for (Acq& a : acqs_) a.start += cycle_ + kResetCycles;
+  std::stable_sort(acqs_.begin(), acqs_.end(), [](const Acq& x, const Acq& y) { return x.start < y.start; });
+  // Rebuild item acquisition indices by epoch and sequence number
+  for (Item& it : items_) {
+    for (size_t a = 0; a < it.acq.size(); ++a) {
+      if (it.acq[a] < 0) continue;
+      int seq = it.seq0 + int(a);
+      it.acq[a] = -1;
+      for (size_t k = 0; k < acqs_.size(); ++k) {
+        if (acqs_[k].epoch == it.epoch && acqs_[k].seq == seq) it.acq[a] = int(k);
+      }
+    }
+  }
+  reset_left_ = kResetCycles;
+  phase_start_ = cycle_;
+  last_progress_ = cycle_;
+  std::printf("phase %s: %zu tickets, %zu acquisitions\n", name.c_str(), items_.size(), acqs_.size());
+  for (size_t i = 0; i < items_.size() && verbose_; ++i) {
+    const Item& it = items_[i];
+    std::printf("  ticket %zu %s epoch %d seq0 %d num %d limit %d rows %d+%d k %u f %u t0 %d %s\n", i,
+                kKindName[it.kind], it.epoch, it.seq0, it.num, it.limit, it.params.first_row,
+                it.params.row_count, it.params.k, it.params.fnum, it.params.t0, it.note.c_str());
+  }
+}
+
+int Bench::cfg_field(int bank, int field, int index) const {
+  const cbf::EnsembleParams& p = bank_params_[bank & 1];
+  const cbf::Derived& d = bank_derived_[bank & 1];
+  switch (field) {
+    case 0:
+      return p.num_angles;
+    case 1:
+      return p.sin_code[index];
+    case 2:
+      return p.cos_code[index];
+    case 3:
+      return int(p.k);
+    case 4:
+      return int(p.fnum);
+    case 5:
+      return p.t0;
+    case 6:
+      return p.first_row;
+    case 7:
+      return p.row_count;
+    case 8:
+      return int(d.thr[index]);
+    case 9:
+      return int(uint32_t(d.dsq[index]));
+    case 10:
+      return int(uint32_t(d.dsq[index] >> 32));
+    case 11:
+      return int(d.S[index]);
+    default:
+      return 0;
+  }
+}
+
+int Bench::item_of_tag(int tag) const {
+  for (int i : order_) {
+    if (items_[i].tag == tag) return i;
+  }
+  return -1;
+}
+
+int Bench::beat_sample(int id, int row, int beat, int ch) const {
+  if (ch == 0) return row;
+  if (ch == 1) return id;
+  if (ch == 2) return beat;
+  return int(mix64((uint64_t(id) << 32) ^ (uint64_t(row) << 8) ^ (uint64_t(beat) << 20) ^ uint64_t(ch)) & 0x1FFF);
+}
+
+// Expected bands of an accepted ensemble, in loop order over its surviving angles
+void Bench::plan_bands(int i) {
+  Item& it = items_[i];
+  std::vector<int> survivors;
+  for (int a = 0; a < it.num; ++a) {
+    int k = it.acq[a];
+    if (k >= 0 && acqs_[k].granted && acqs_[k].fate == kFateOk) survivors.push_back(a);
+  }
+  it.first_band = int(bands_.size());
+  const cbf::EnsembleParams& p = it.params;
+  int tiles = (p.row_count + g_.tile_rows - 1) / g_.tile_rows;
+  for (int t = 0; t < tiles; ++t) {
+    int rows = std::min(g_.tile_rows, p.row_count - t * g_.tile_rows);
+    int nb = rows / g_.depths;
+    for (size_t s = 0; s < survivors.size(); ++s) {
+      int role = survivors.size() == 1 ? kRoleOnly
+                 : s == 0              ? kRoleFirst
+                 : s + 1 == survivors.size() ? kRoleLast
+                                             : kRoleMiddle;
+      for (int b = 0; b < nb; ++b) {
+        Band band;
+        band.item = i;
+        band.angle = survivors[s];
+        band.acq = it.acq[survivors[s]];
+        band.role = role;
+        band.img_row = t * g_.tile_rows + b * g_.depths;
+        band.row = p.first_row + band.img_row;
+        band.tile_band = b;
+        band.length = acqs_[band.acq].length;
+        band.last = t + 1 == tiles && s + 1 == survivors.size() && b + 1 == nb;
+        band.output = role == kRoleLast || role == kRoleOnly;
+        band.angle_end = t + 1 == tiles && b + 1 == nb;
+        bands_.push_back(band);
+      }
+    }
+  }
+  it.num_bands = int(bands_.size()) - it.first_band;
+}
+
+void Bench::on_accept(int i) {
+  Item& it = items_[i];
+  it.accepted = true;
+  it.accept_cycle = cycle_;
+  last_progress_ = cycle_;
+  if (verbose_) std::printf("cycle %ld: ticket %d (%s, tag %d) accepted\n", cycle_, i, kKindName[it.kind], it.tag);
+  if (it.kind == kEpoch) {
+    // The ring reports the discard in the next cycle
+    last_epoch_item_ = i;
+    discard_due_ = cycle_ + 1;
+    return;
+  }
+  order_.push_back(i);
+
+  // Every acquisition of the ensemble must be resolved, and the ready ones claimed
+  int count = it.num;
+  if (it.kind == kCut) count = std::min(it.num, it.limit - it.seq0);
+  bool write_error = false;
+  int survivors = 0;
+  it.expected_dropped = 0;
+  for (int a = 0; a < count; ++a) {
+    int k = it.acq[a];
+    if (k < 0) {
+      error("ticket %d angle %d has no acquisition", i, a);
+      continue;
+    }
+    Acq& q = acqs_[k];
+    if (!q.started) error("ticket %d accepted before acquisition %d started", i, a);
+    if (q.granted && !q.completed) error("ticket %d accepted before acquisition %d completed", i, a);
+    if (q.granted && !q.claimed) error("ticket %d accepted without claiming angle %d", i, a);
+    if (q.granted) q.owner = i;
+    if (!q.granted || q.fate == kFateFifoDrop) {
+      it.expected_dropped |= 1u << a;
+    } else if (q.fate == kFateWriteErr) {
+      write_error = true;
+    } else {
+      ++survivors;
+    }
+  }
+  if (it.kind == kSkip) {
+    it.expected_status = kInvalid;
+  } else if (it.kind == kCut) {
+    it.expected_status = kEpochEnd;
+  } else if (write_error) {
+    it.expected_status = kCapWriteErr;
+  } else if (survivors == 0) {
+    it.expected_status = kAllDropped;
+  } else {
+    it.expected_status = it.expected_dropped ? kDropped : kOk;
+    it.runs = true;
+    plan_bands(i);
+  }
+  if (verbose_) {
+    std::printf("  expected status %d dropped %08x bands %d\n", it.expected_status, it.expected_dropped,
+                it.num_bands);
+  }
+}
+
+void Bench::abort_item(int i, int cause, long at) {
+  Item& it = items_[i];
+  if (it.abort_cause != 0) return;
+  it.abort_cause = cause;
+  it.abort_cycle = at;
+  // When the aborted ensemble is the one issuing bands, time the next ensemble's first band
+  bool oldest = true;
+  for (int j : order_) {
+    if (j == i) break;
+    const Item& e = items_[j];
+    for (int b = e.first_band; b < e.first_band + e.num_bands; ++b) {
+      if (!bands_[b].issued) oldest = false;
+    }
+  }
+  if (oldest && it.num_bands > 0) recovery_item_ = i;
+  std::printf("cycle %ld: ensemble %d (tag %d) aborted, %s\n", at, i, it.tag,
+              cause == kRfReadErr ? "read error" : "image write error");
+}
+
+// Rows of every in-aperture tap of the band, against the landed buffer contents
+void Bench::check_band_rows(Band& b) {
+  const Item& it = items_[b.item];
+  const cbf::EnsembleParams& p = it.params;
+  const cbf::Derived& d = it.derived;
+  const Acq& q = acqs_[b.acq];
+  int half = g_.half();
+  b.need.assign(size_t(g_.buf_depth) * g_.row_beats, 0);
+  int bad = 0;
+  for (int j = 0; j < g_.depths; ++j) {
+    int r = b.row + j;
+    uint32_t rx[33];
+    uint32_t w[64];
+    for (int m = 0; m <= half; ++m) rx[m] = cbf::rx8(d, r, m);
+    for (int off = -half; off < half; ++off) w[off + 32] = cbf::weight(p, d, off, r);
+    for (int c = 0; c < g_.channels; ++c) {
+      int32_t base = cbf::base8(cbf::tx8(cbf::tx_q23(d, b.angle, c, r)), p.t0);
+      for (int off = -half; off < half; ++off) {
+        int e = c + off;
+        if (e < 0 || e >= g_.channels || w[off + 32] == 0) continue;
+        int64_t n = cbf::asr(cbf::t16(base, rx[std::abs(off)]), 4);
+        for (int k = 0; k < 4; ++k) {
+          int64_t row = n - 1 + k;
+          if (row < 0 || row >= q.length) continue;
+          int pos = int((row + b.pos_off) & (g_.buf_depth - 1));
+          int beat = e / g_.beat_channels;
+          size_t at = size_t(pos) * g_.row_beats + beat;
+          if (b.need[at]) continue;
+          b.need[at] = 1;
+          if (content_id_[at] != q.id || content_row_[at] != int(row)) {
+            if (bad++ < 3) {
+              error("band row %d angle %d: tap row %ld channel %d at position %d holds %d/%d, not %d/%ld",
+                    b.row, b.angle, long(row), e, pos, content_id_[at], content_row_[at], q.id, long(row));
+            }
+          }
+        }
+      }
+    }
+  }
+}
+
+// Observation
+
+void Bench::on_prep(const int* obs) {
+  int tag = obs[kObsPrepTag];
+  // Bands of an aborted ensemble may stop at any point
+  while (next_prep_ < bands_.size() && items_[bands_[next_prep_].item].tag != tag) {
+    int i = bands_[next_prep_].item;
+    if (items_[i].abort_cause == 0) {
+      error("band of tag %d prepared while band %zu of ensemble %d (tag %d) is due", tag,
+            next_prep_ - items_[i].first_band, i, items_[i].tag);
+      return;
+    }
+    next_prep_ = size_t(items_[i].first_band + items_[i].num_bands);
+  }
+  if (next_prep_ >= bands_.size()) {
+    error("unexpected band of tag %d prepared", tag);
+    return;
+  }
+  Band& b = bands_[next_prep_];
+  const Item& it = items_[b.item];
+  if (obs[kObsPrepBank] != it.bank || obs[kObsPrepAngle] != b.angle || obs[kObsPrepRole] != b.role ||
+      obs[kObsPrepRow] != b.row || obs[kObsPrepImgRow] != b.img_row || obs[kObsPrepTileBand] != b.tile_band ||
+      obs[kObsPrepLength] != b.length || obs[kObsPrepLast] != int(b.last)) {
+    error("band %zu of ensemble %d: got bank %d angle %d role %d row %d img %d tile band %d length %d last %d, "
+          "expected bank %d angle %d role %d row %d img %d tile band %d length %d last %d",
+          next_prep_ - it.first_band, b.item, obs[kObsPrepBank], obs[kObsPrepAngle], obs[kObsPrepRole],
+          obs[kObsPrepRow], obs[kObsPrepImgRow], obs[kObsPrepTileBand], obs[kObsPrepLength], obs[kObsPrepLast],
+          it.bank, b.angle, b.role, b.row, b.img_row, b.tile_band, b.length, int(b.last));
+  }
+  if (it.abort_cause != 0 && prep_rise_ > it.abort_cycle + kAbortReach) {
+    error("band of aborted ensemble %d offered %ld cycles after its abort", b.item, prep_rise_ - it.abort_cycle);
+  }
+  b.pos_off = obs[kObsPrepPosOff];
+  b.prepped = true;
+  prepared_.push_back({int(next_prep_), cycle_ + g_.build()});
+  ++next_prep_;
+  last_progress_ = cycle_;
+}
+
+void Bench::on_issue() {
+  if (!issue_ready_driven_) error("band issued without issue ready");
+  if (prepared_.empty()) {
+    error("band issued with none prepared");
+    return;
+  }
+  int k = prepared_.front().first;
+  prepared_.pop_front();
+  Band& b = bands_[k];
+  Item& it = items_[b.item];
+  b.issued = true;
+  b.issue_cycle = cycle_;
+  ++it.issued;
+  b.aborted = it.abort_cause != 0;
+  if (!b.aborted) {
+    check_band_rows(b);
+    in_flight_.push_back(k);
+  } else {
+    abort_checks_.push_back({cycle_ + kOutLatency, k});
+  }
+  prev_issue_ = last_issue_;
+  last_issue_ = cycle_;
+  read_dones_.push_back({cycle_ + g_.pairs() + 4, k});
+  if (b.output) {
+    if (outputs_used_ == kCredits) error("output band issued with every band buffer in use");
+    ++outputs_used_;
+    long t = std::max(last_credit_time_ + 1, cycle_ + g_.pairs() + 30 + rand_int(0, drain_max_));
+    last_credit_time_ = t;
+    credits_.push_back({t, k});
+  }
+  if (recovery_item_ >= 0 && b.item > recovery_item_) {
+    long delay = cycle_ - items_[recovery_item_].abort_cycle;
+    std::printf("abort of ensemble %d: next ensemble's first band %ld cycles after the error\n", recovery_item_,
+                delay);
+    if (delay > 2048) error("next ensemble started %ld cycles after an abort, more than 2048", delay);
+    recovery_item_ = -1;
+  }
+  if (stats_.first_issue < 0) stats_.first_issue = cycle_;
+  stats_.last_issue = cycle_;
+  ++stats_.issued;
+  if (it.engine_abort_after >= 0 && it.issued == it.engine_abort_after && it.abort_cause == 0) {
+    abort_pending_ = b.item;
+  }
+  last_progress_ = cycle_;
+}
+
+void Bench::on_land(const int* obs, const svBitVecVal* wr) {
+  int pos = obs[kObsWrPos];
+  int beat = obs[kObsWrBeat];
+  auto sample = [&](int ch) {
+    uint32_t word = wr[ch / 2];
+    int v = int((word >> (16 * (ch % 2))) & 0xFFFF);
+    return v >= 0x8000 ? v - 0x10000 : v;
+  };
+  int row = sample(0);
+  int id = sample(1);
+  int data_beat = sample(2);
+  if (data_beat != beat) error("landed beat %d written as beat %d", data_beat, beat);
+  for (int ch = 3; ch < g_.beat_channels; ++ch) {
+    if (sample(ch) != beat_sample(id, row, beat, ch)) {
+      error("landed data of row %d corrupted at channel %d", row, ch);
+      break;
+    }
+  }
+  size_t at = size_t(pos) * g_.row_beats + beat;
+  for (int k : in_flight_) {
+    if (bands_[k].need[at]) {
+      error("position %d beat %d written while band row %d (ensemble %d) still reads it", pos, beat, bands_[k].row,
+            bands_[k].item);
+    }
+  }
+  content_id_[at] = id;
+  content_row_[at] = row;
+}
+
+void Bench::on_ar(const int* obs) {
+  uint64_t addr = uint64_t(uint32_t(obs[kObsArAddrLow])) | (uint64_t(uint32_t(obs[kObsArAddrHigh])) << 32);
+  int attr = obs[kObsArAttr];
+  if ((attr & 7) != 6 || ((attr >> 3) & 3) != 1 || ((attr >> 5) & 15) != 0 || ((attr >> 9) & 1) != 0 ||
+      ((attr >> 10) & 15) != 3 || ((attr >> 14) & 7) != 0 || ((attr >> 17) & 15) != 0) {
+    error("read attributes %05x", attr);
+  }
+  if (obs[kObsArLen] != g_.burst_beats() - 1) error("read length %d", obs[kObsArLen] + 1);
+  if (addr < kAcqBase || addr >= kAcqBase + uint64_t(kSlots) * (1u << 20)) {
+    error("read at %010llx outside the ring", (unsigned long long)addr);
+    return;
+  }
+  int slot = int((addr - kAcqBase) >> 20);
+  uint32_t offset = uint32_t(addr - kAcqBase) & 0xFFFFF;
+  int row = int(offset / g_.row_bytes());
+  if (offset % (g_.row_bytes() * 4) != 0) error("read at %010llx not aligned to four rows", (unsigned long long)addr);
+  Burst burst;
+  burst.slot = slot;
+  burst.row = row;
+  burst.ready = cycle_ + latency_;
+  int k = slot_acq_[slot];
+  if (k < 0 || !acqs_[k].claimed || acqs_[k].freed) {
+    error("read of slot %d row %d, which the scheduler does not hold", slot, row);
+    burst.id = 0;
+  } else {
+    const Acq& q = acqs_[k];
+    burst.id = q.id;
+    burst.item = q.owner;
+    if (row >= q.length) error("read of row %d past the acquisition's %d rows", row, q.length);
+    Item& it = items_[q.owner];
+    if (it.abort_cause != 0 && ar_rise_ > it.abort_cycle + kAbortReach) {
+      error("read of aborted ensemble %d issued %ld cycles after the abort", q.owner, ar_rise_ - it.abort_cycle);
+    }
+    burst.error = it.rf_error_burst == it.bursts;
+    ++it.bursts;
+    ++it.outstanding;
+  }
+  bursts_.push_back(burst);
+  last_progress_ = cycle_;
+}
+
+void Bench::on_done(const int* obs) {
+  if (order_.empty()) {
+    error("done with no ensemble outstanding");
+    return;
+  }
+  int i = order_.front();
+  order_.pop_front();
+  Item& it = items_[i];
+  int tag = obs[kObsDoneTag];
+  int status = obs[kObsDoneStatus];
+  uint32_t dropped = uint32_t(obs[kObsDoneDropped]);
+  int expected = it.abort_cause != 0 ? it.abort_cause : it.expected_status;
+  if (tag != it.tag) error("done for tag %d, expected ensemble %d with tag %d", tag, i, it.tag);
+  if (status != expected) error("ensemble %d done with status %d, expected %d", i, status, expected);
+  if (dropped != it.expected_dropped) {
+    error("ensemble %d dropped mask %08x, expected %08x", i, dropped, it.expected_dropped);
+  }
+  if (it.outstanding != 0) error("ensemble %d done with %d reads outstanding", i, it.outstanding);
+  for (int a = 0; a < it.num; ++a) {
+    int k = it.acq[a];
+    if (k >= 0 && acqs_[k].owner == i && !acqs_[k].freed) error("ensemble %d done before slot of angle %d freed", i, a);
+  }
+  for (int b = it.first_band; b < it.first_band + it.num_bands; ++b) {
+    const Band& band = bands_[b];
+    if (it.abort_cause == 0 && !band.issued) error("ensemble %d done without band %d", i, b - it.first_band);
+    if (band.issued && (!band.read_done || (band.output && !band.credit_back))) {
+      error("ensemble %d done before band %d left the array", i, b - it.first_band);
+    }
+  }
+  if (it.abort_cause != 0) {
+    std::printf("aborted ensemble %d reported done %ld cycles after the error\n", i, cycle_ - it.abort_cycle);
+  }
+  it.done = true;
+  last_progress_ = cycle_;
+  if (verbose_) std::printf("cycle %ld: ensemble %d done, status %d\n", cycle_, i, status);
+}
+
+void Bench::observe(const int* obs, const svBitVecVal* wr) {
+  // Ring events
+  if (alloc_driven_ >= 0) {
+    Acq& q = acqs_[alloc_driven_];
+    q.started = true;
+    if (obs[kObsAllocGrant]) {
+      q.granted = true;
+      q.slot = obs[kObsAllocSlot];
+      slot_acq_[q.slot] = alloc_driven_;
+      completions_.push_back({cycle_ + q.duration, alloc_driven_});
+    } else if (!obs[kObsAllocDrop]) {
+      error("acquisition start neither granted nor dropped");
+    }
+    alloc_driven_ = -1;
+  }
+  if (complete_driven_ >= 0) {
+    acqs_[complete_driven_].completed = true;
+    complete_driven_ = -1;
+  }
+  if (obs[kObsRefused]) error("the ring refused a request");
+  if (obs[kObsClaimValid]) {
+    int k = slot_acq_[obs[kObsClaimSlot]];
+    if (k < 0 || !acqs_[k].completed || acqs_[k].claimed) {
+      error("claim of slot %d, which holds no ready acquisition", obs[kObsClaimSlot]);
+    } else {
+      acqs_[k].claimed = true;
+    }
+  }
+  if (obs[kObsFreeValid]) {
+    int k = slot_acq_[obs[kObsFreeSlot]];
+    if (k < 0 || !acqs_[k].claimed || acqs_[k].freed) {
+      error("free of slot %d, which the scheduler does not hold", obs[kObsFreeSlot]);
+    } else {
+      acqs_[k].freed = true;
+    }
+  }
+  if (discard_due_ >= 0 && (cycle_ == discard_due_) != (obs[kObsDiscardDone] != 0)) {
+    error("epoch ticket discard %s", obs[kObsDiscardDone] ? "came late" : "missing");
+  }
+  if (obs[kObsDiscardDone]) {
+    if (last_epoch_item_ < 0) {
+      error("discard outside an epoch ticket");
+    } else {
+      const Item& it = items_[last_epoch_item_];
+      int expected = 0;
+      for (Acq& q : acqs_) {
+        if (q.epoch == it.epoch && q.granted && q.completed && !q.claimed && !q.freed && slot_acq_[q.slot] >= 0 &&
+            &acqs_[slot_acq_[q.slot]] == &q) {
+          ++expected;
+          q.freed = true;
+        }
+      }
+      if (obs[kObsDiscardCount] != expected) {
+        error("epoch %d discarded %d slots, expected %d", it.epoch, obs[kObsDiscardCount], expected);
+      }
+      if (it.expected_discard > 0 && expected == 0) error("epoch %d had no leftovers to discard", it.epoch);
+    }
+  }
+
+  // Tickets and dones
+  if (ticket_driven_ && obs[kObsTicketReady]) {
+    on_accept(int(next_item_));
+    ++next_item_;
+  } else if (obs[kObsTicketReady]) {
+    error("ticket ready without a ticket");
+  }
+  if (obs[kObsDoneValid] && done_ready_driven_) on_done(obs);
+  if (abort_driven_) {
+    int i = item_of_tag(abort_tag_driven_);
+    if (i >= 0) abort_item(i, kImgWriteErr, cycle_);
+  }
+
+  // Datapath stand-in
+  bool prep_valid = obs[kObsPrepValid] != 0;
+  if (prep_valid && (!prev_prep_valid_ || prev_prep_take_)) prep_rise_ = cycle_;
+  bool prep_take = prep_valid && prep_ready_driven_;
+  if (prep_take) on_prep(obs);
+  prev_prep_valid_ = prep_valid;
+  prev_prep_take_ = prep_take;
+  if (obs[kObsIssue]) on_issue();
+  while (!read_dones_.empty() && read_dones_.front().first < cycle_) read_dones_.pop_front();
+  if (obs[kObsDpAbortValid]) {
+    int tag = obs[kObsDpAbortTag] & 7;
+    last_pulse_[tag] = cycle_;
+    int i = item_of_tag(tag);
+    if (i < 0 || items_[i].abort_cause == 0) error("datapath abort of tag %d, which is not aborted", tag);
+  }
+  while (!abort_checks_.empty() && abort_checks_.front().first <= cycle_) {
+    // The output stage drops a band of a tag marked by an abort since the ensemble's start
+    const Band& b = bands_[abort_checks_.front().second];
+    int tag = items_[b.item].tag;
+    if (b.output && last_pulse_[tag] < items_[b.item].abort_cycle) {
+      error("band of aborted tag %d reaches the output stage with no abort sent", tag);
+    }
+    abort_checks_.pop_front();
+  }
+
+  // Landing
+  if (obs[kObsWrValid]) on_land(obs, wr);
+
+  // RF memory
+  bool ar_valid = obs[kObsArValid] != 0;
+  if (ar_valid && (!prev_ar_valid_ || prev_ar_take_)) ar_rise_ = cycle_;
+  bool ar_take = ar_valid && ar_ready_driven_;
+  if (ar_take) on_ar(obs);
+  prev_ar_valid_ = ar_valid;
+  prev_ar_take_ = ar_take;
+  if (cycle_ > out_of_reset_ + 1 && !obs[kObsRReady]) error("RREADY low out of reset");
+  if (r_driven_ && obs[kObsRReady]) {
+    Burst& b = bursts_.front();
+    if (b.error && b.item >= 0) abort_item(b.item, kRfReadErr, cycle_);
+    ++b.beat;
+    if (b.beat == g_.burst_beats()) {
+      if (b.item >= 0) --items_[b.item].outstanding;
+      bursts_.pop_front();
+    }
+    r_driven_ = false;
+    last_progress_ = cycle_;
+  }
+
+  // Performance events
+  int perf = obs[kObsPerf];
+  if (perf & 1) ++stats_.busy;
+  if (perf & 2) ++stats_.starved;
+  if (perf & 4) ++stats_.stall_rows;
+  if (perf & 8) ++stats_.stall_out;
+  if (perf & 16) ++stats_.angles;
+}
+
+// Drive for the next cycle
+
+void Bench::drive(int* drv, svBitVecVal* rdata) {
+  for (int k = 0; k < kNumDrv; ++k) drv[k] = 0;
+  for (int k = 0; k < 16; ++k) rdata[k] = 0;
+  long next = cycle_ + 1;
+
+  // Read-done, busy and credits of issued bands
+  for (auto& rd : read_dones_) {
+    if (rd.first == next) {
+      drv[kDrvReadDone] = 1;
+      Band& b = bands_[rd.second];
+      b.read_done = true;
+      in_flight_.erase(std::remove(in_flight_.begin(), in_flight_.end(), rd.second), in_flight_.end());
+    }
+  }
+  // A band is in the array from two cycles after its issue for one cycle per column pair
+  drv[kDrvBusy] = (next - last_issue_ >= 2 && next - last_issue_ <= g_.pairs() + 1) ||
+                  (next - prev_issue_ >= 2 && next - prev_issue_ <= g_.pairs() + 1);
+  if (!credits_.empty() && credits_.front().first <= next) {
+    drv[kDrvCredit] = 1;
+    bands_[credits_.front().second].credit_back = true;
+    --outputs_used_;
+    credits_.pop_front();
+  }
+
+  // Preparation and issue
+  prep_ready_driven_ = prepared_.size() < 2 && chance(0.9);
+  drv[kDrvPrepReady] = prep_ready_driven_;
+  issue_ready_driven_ = !prepared_.empty() && prepared_.front().second <= next && next >= last_issue_ + g_.pairs();
+  drv[kDrvIssueReady] = issue_ready_driven_;
+
+  // Configuration banks: load the bank of the next two ensembles once its last user is done
+  for (int b = 0; b < 2; ++b) {
+    drv[kDrvCfgLoad] |= cfg_load_[b] ? (1 << b) : 0;
+    cfg_load_[b] = false;
+  }
+  int looked = 0;
+  for (size_t i = next_item_; i < items_.size() && looked < 2; ++i) {
+    Item& it = items_[i];
+    if (it.kind == kEpoch) continue;
+    ++looked;
+    int b = it.bank;
+    if (loaded_for_[b] == int(i)) continue;
+    if (loaded_for_[b] >= 0 && !items_[loaded_for_[b]].done) continue;
+    bool earlier = false;
+    for (size_t j = next_item_; j < i; ++j) {
+      if (items_[j].kind != kEpoch && items_[j].bank == b) earlier = true;
+    }
+    if (earlier) continue;
+    loaded_for_[b] = int(i);
+    bank_params_[b] = it.params;
+    bank_derived_[b] = it.derived;
+    cfg_load_[b] = true;
+    cfg_ready_at_[b] = next + kCfgLoad;
+  }
+  for (int b = 0; b < 2; ++b) {
+    if (loaded_for_[b] >= 0 && next >= cfg_ready_at_[b] && !cfg_load_[b]) drv[kDrvCfgReady] |= 1 << b;
+  }
+
+  // Ticket
+  ticket_driven_ = false;
+  if (next_item_ < items_.size()) {
+    const Item& it = items_[next_item_];
+    // Epoch ends and cuts come once the epoch's starts have all been seen
+    bool ok = true;
+    if (it.kind == kEpoch || it.kind == kCut) {
+      for (const Acq& q : acqs_) {
+        if (q.epoch == it.epoch && !q.started) ok = false;
+      }
+    }
+    if (it.kind != kEpoch) {
+      ok = ok && loaded_for_[it.bank] == int(next_item_) && order_.size() < 4 && (drv[kDrvCfgReady] >> it.bank & 1);
+    }
+    if (ok) {
+      ticket_driven_ = true;
+      drv[kDrvTicketValid] = 1;
+      drv[kDrvTicketBank] = std::max(it.bank, 0);
+      drv[kDrvTicketTag] = it.tag;
+      drv[kDrvTicketEpoch] = it.epoch;
+      drv[kDrvTicketSeq0] = it.seq0;
+      drv[kDrvTicketNum] = it.num;
+      drv[kDrvTicketKind] = it.kind;
+      drv[kDrvTicketLimit] = it.limit;
+    }
+  }
+  done_ready_driven_ = chance(0.8);
+  drv[kDrvDoneReady] = done_ready_driven_;
+  abort_driven_ = false;
+  if (abort_pending_ >= 0) {
+    abort_driven_ = true;
+    abort_tag_driven_ = items_[abort_pending_].tag;
+    drv[kDrvAbortValid] = 1;
+    drv[kDrvAbortTag] = abort_tag_driven_;
+    abort_pending_ = -1;
+  }
+
+  // Capture: one start and one completion per cycle
+  if (next_start_ < acqs_.size() && acqs_[next_start_].start <= next) {
+    alloc_driven_ = int(next_start_);
+    drv[kDrvAllocValid] = 1;
+    drv[kDrvAllocEpoch] = acqs_[next_start_].epoch;
+    drv[kDrvAllocSeq] = acqs_[next_start_].seq;
+    ++next_start_;
+  }
+  if (!completions_.empty()) {
+    auto it = std::min_element(completions_.begin(), completions_.end());
+    if (it->first <= next) {
+      const Acq& q = acqs_[it->second];
+      complete_driven_ = it->second;
+      drv[kDrvCompleteValid] = 1;
+      drv[kDrvCompleteSlot] = q.slot;
+      drv[kDrvCompleteLength] = q.length;
+      drv[kDrvCompleteStatus] = q.fate;
+      completions_.erase(it);
+    }
+  }
+
+  // RF memory
+  ar_ready_driven_ = chance(p_arready_);
+  drv[kDrvArReady] = ar_ready_driven_;
+  if (!bursts_.empty() && bursts_.front().ready <= next && chance(p_rvalid_)) {
+    const Burst& b = bursts_.front();
+    int row = b.row + b.beat / g_.row_beats;
+    int beat = b.beat % g_.row_beats;
+    for (int ch = 0; ch < g_.beat_channels; ++ch) {
+      uint32_t v = uint32_t(beat_sample(b.id, row, beat, ch)) & 0xFFFF;
+      rdata[ch / 2] |= v << (16 * (ch % 2));
+    }
+    drv[kDrvRValid] = 1;
+    drv[kDrvRResp] = b.error ? 2 : 0;
+    drv[kDrvRLast] = b.beat == g_.burst_beats() - 1;
+    r_driven_ = true;
+  }
+}
+
+bool Bench::phase_complete() const {
+  if (next_item_ < items_.size() || !order_.empty()) return false;
+  if (!bursts_.empty() || !credits_.empty() || !read_dones_.empty()) return false;
+  return true;
+}
+
+void Bench::report_phase(int free_count) {
+  long span = stats_.last_issue + g_.pairs() - stats_.first_issue;
+  for (const Acq& q : acqs_) {
+    if (q.granted && q.claimed && !q.freed) error("acquisition %d:%d still held at the end", q.epoch, q.seq);
+  }
+  if (free_count != kSlots) error("%d of %d ring slots free at the end", free_count, kSlots);
+  std::printf("phase %s done at cycle %ld: %ld bands issued from cycle %ld, %ld angles, busy %ld, starved %ld, "
+              "stalled on rows %ld, on output %ld\n",
+              phases_[phase_].c_str(), cycle_ - phase_start_, stats_.issued, stats_.first_issue - phase_start_,
+              stats_.angles, stats_.busy, stats_.starved, stats_.stall_rows, stats_.stall_out);
+  if (measure_ && stats_.angles > 0) {
+    std::printf("perf: %ld cycles from first issue to last band end, %.1f cycles per angle, array busy %.1f%%\n",
+                span, double(span) / double(stats_.angles), 100.0 * double(stats_.busy) / double(span));
+    if (phases_[phase_] == "perf" && double(stats_.busy) < 0.9 * double(span)) {
+      error("array busy below 90%% of steady-state cycles");
+    }
+  }
+}
+
+int Bench::step(const int* obs, const svBitVecVal* wr, int* drv, svBitVecVal* rdata) {
+  ++cycle_;
+  if (reset_left_ > 0) {
+    --reset_left_;
+    for (int k = 0; k < kNumDrv; ++k) drv[k] = 0;
+    for (int k = 0; k < 16; ++k) rdata[k] = 0;
+    drv[kDrvReset] = 1;
+    return 0;
+  }
+  if (!obs[kObsResetN]) {
+    for (int k = 0; k < kNumDrv; ++k) drv[k] = 0;
+    for (int k = 0; k < 16; ++k) rdata[k] = 0;
+    out_of_reset_ = cycle_ + 1;
+    return 0;
+  }
+  observe(obs, wr);
+  if (phase_complete()) {
+    report_phase(obs[kObsFreeCount]);
+    ++phase_;
+    if (phase_ >= phases_.size() || errors_ > 20) {
+      finished_ = true;
+      for (int k = 0; k < kNumDrv; ++k) drv[k] = 0;
+      return 1;
+    }
+    start_phase();
+    for (int k = 0; k < kNumDrv; ++k) drv[k] = 0;
+    for (int k = 0; k < 16; ++k) rdata[k] = 0;
+    drv[kDrvReset] = 1;
+    return 0;
+  }
+  if (cycle_ - last_progress_ > kWatchdog) {
+    error("no progress for %ld cycles: ticket %zu of %zu, %zu ensembles awaiting done, band %zu of %zu prepared",
+          kWatchdog, next_item_, items_.size(), order_.size(), next_prep_, bands_.size());
+    finished_ = true;
+    return 1;
+  }
+  drive(drv, rdata);
+  return 0;
+}
+
+int Bench::finish() {
+  if (!finished_) error("finished early");
+  std::printf("%s: %d error%s\n", errors_ ? "FAIL" : "PASS", errors_, errors_ == 1 ? "" : "s");
+  return errors_ ? 1 : 0;
+}
+
+Bench* bench = nullptr;
+
+}  // namespace
+
+extern "C" int sc_init(int seed, int channels, int depths, int row_beats, int beat_channels, int tile_rows,
+                       int buf_depth, const char* test, int verbose) {
+  Geometry g;
+  g.channels = channels;
+  g.depths = depths;
+  g.row_beats = row_beats;
+  g.beat_channels = beat_channels;
+  g.tile_rows = tile_rows;
+  g.buf_depth = buf_depth;
+  bench = new Bench(seed, g, test, verbose);
+  return 0;
+}
+
+extern "C" int sc_cfg(int bank, int field, int index) { return bench->cfg_field(bank, field, index); }
+
+extern "C" int sc_step(const svBitVecVal* obs_bits, const svBitVecVal* wr_bits, svBitVecVal* drv_bits,
+                       svBitVecVal* rdata_bits) {
+  int obs[kNumObs];
+  int drv[kNumDrv];
+  for (int k = 0; k < kNumObs; ++k) obs[k] = static_cast<int>(obs_bits[k]);
+  int finished = bench->step(obs, wr_bits, drv, rdata_bits);
+  for (int k = 0; k < kNumDrv; ++k) drv_bits[k] = static_cast<svBitVecVal>(drv[k]);
+  return finished;
+}
+
+extern "C" int sc_finish() { return bench->finish(); }

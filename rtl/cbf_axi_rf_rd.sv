@@ -1,0 +1,192 @@
+// RF port read channels
+
+// Requests become AR bursts on one ID, so data returns in request order. Each accepted
+// request pushes its ensemble tag into an in-order queue that the burst's last beat
+// pops, and every returned beat leaves with the tag at the queue head and its error
+// flag. At most MAX_OUTSTANDING bursts are held between request and last beat. RREADY
+// is high from the first cycle after reset, and a beat that arrives with no burst
+// outstanding is dropped.
+module cbf_axi_rf_rd
+  import cbf_pkg::*;
+#(
+    parameter  int MAX_OUTSTANDING = MAX_OUTSTANDING_READS,
+    localparam int COUNT_W         = $clog2(MAX_OUTSTANDING + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Burst requests
+    input  logic                  i_req_valid,
+    output logic                  o_req_ready,
+    input  addr_t                 i_req_addr,
+    input  logic  [AXI_LEN_W-1:0] i_req_len,
+    input  tag_t                  i_req_tag,
+
+    // Returned beats
+    output logic  o_beat_valid,
+    output beat_t o_beat_data,
+    output tag_t  o_beat_tag,
+    output logic  o_beat_error,
+    output logic  o_beat_last,
+
+    // AXI4 read address
+    output logic                  o_arvalid,
+    input  logic                  i_arready,
+    output addr_t                 o_araddr,
+    output logic  [AXI_LEN_W-1:0] o_arlen,
+    output logic  [          2:0] o_arsize,
+    output logic  [          1:0] o_arburst,
+    output logic  [ AXI_ID_W-1:0] o_arid,
+    output logic                  o_arlock,
+    output logic  [          3:0] o_arcache,
+    output logic  [          2:0] o_arprot,
+    output logic  [          3:0] o_arqos,
+
+    // AXI4 read data
+    input  logic                 i_rvalid,
+    output logic                 o_rready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // One ID is used, so the returned ID is only checked
+    input  logic  [AXI_ID_W-1:0] i_rid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  beat_t                i_rdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // SLVERR and DECERR both set the upper bit
+    input  logic  [         1:0] i_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 i_rlast
+);
+
+  localparam int QUEUE_W = $clog2(MAX_OUTSTANDING);
+
+  initial begin
+    if (MAX_OUTSTANDING != 2 ** QUEUE_W) begin
+      $error("MAX_OUTSTANDING must be a power of two");
+    end
+  end
+
+  // Fixed request attributes
+  assign o_arsize  = 3'($clog2(AXI_DATA_W / 8));
+  assign o_arburst = 2'b01;
+  assign o_arid    = '0;
+  assign o_arlock  = 1'b0;
+  assign o_arcache = 4'b0011;
+  assign o_arprot  = 3'b000;
+  assign o_arqos   = 4'd0;
+
+  // Address channel register
+  logic                  arvalid_r;
+  addr_t                 araddr_r;
+  logic  [AXI_LEN_W-1:0] arlen_r;
+  logic  [  COUNT_W-1:0] held_r;
+  logic  [  COUNT_W-1:0] issued_r;
+  logic                  req_take;
+  logic                  ar_take;
+
+  assign o_req_ready = (!arvalid_r || i_arready) && held_r != COUNT_W'(MAX_OUTSTANDING);
+  assign req_take = i_req_valid && o_req_ready;
+  assign ar_take = arvalid_r && i_arready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arvalid_r <= 1'b0;
+    end else if (req_take) begin
+      arvalid_r <= 1'b1;
+    end else if (i_arready) begin
+      arvalid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_take) begin
+      araddr_r <= i_req_addr;
+      arlen_r  <= i_req_len;
+    end
+  end
+
+  assign o_arvalid = arvalid_r;
+  assign o_araddr  = araddr_r;
+  assign o_arlen   = arlen_r;
+
+  // Tag queue, one entry per held burst
+  tag_t [MAX_OUTSTANDING-1:0] tag_r;
+  logic [        QUEUE_W-1:0] tail_r;
+  logic [        QUEUE_W-1:0] head_r;
+  logic                       rready_r;
+  logic                       beat_take;
+  logic                       beat_stray;
+  logic                       burst_end;
+
+  assign o_rready   = rready_r;
+  assign beat_take  = i_rvalid && rready_r && issued_r != '0;
+  assign beat_stray = i_rvalid && rready_r && issued_r == '0;
+  assign burst_end  = beat_take && i_rlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rready_r <= 1'b0;
+      tail_r   <= '0;
+      head_r   <= '0;
+      held_r   <= '0;
+      issued_r <= '0;
+    end else begin
+      rready_r <= 1'b1;
+      if (req_take) begin
+        tail_r <= tail_r + 1'b1;
+      end
+      if (burst_end) begin
+        head_r <= head_r + 1'b1;
+      end
+      held_r   <= held_r + COUNT_W'(req_take) - COUNT_W'(burst_end);
+      issued_r <= issued_r + COUNT_W'(ar_take) - COUNT_W'(burst_end);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_take) begin
+      tag_r[tail_r] <= i_req_tag;
+    end
+  end
+
+  // Returned beats
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_beat_valid <= 1'b0;
+    end else begin
+      o_beat_valid <= beat_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take) begin
+      o_beat_data  <= i_rdata;
+      o_beat_tag   <= tag_r[head_r];
+      o_beat_error <= i_rresp[1];
+      o_beat_last  <= i_rlast;
+    end
+  end
+
+  // Assertions
+
+  // The address channel holds its request until accepted, and offers nothing in reset
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_arvalid && !i_arready |=> o_arvalid && $stable(
+      o_araddr
+  ) && $stable(
+      o_arlen
+  ));
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_arvalid && !o_rready);
+
+  // Bursts stay within 4 KiB and the queue
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   req_take |-> i_req_len < AXI_LEN_W'(MAX_BURST)
+                   && int'(i_req_addr[11:0]) + (int'(i_req_len) + 1) * (AXI_DATA_W / 8) <= 4096);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= COUNT_W'(MAX_OUTSTANDING));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issued_r <= held_r);
+
+  // Returned beats belong to an outstanding burst on ID 0
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !beat_stray)
+  else $error("cbf_axi_rf_rd: read beat with no burst outstanding, dropped");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> i_rid == '0);
+
+endmodule
