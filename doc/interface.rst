@@ -248,6 +248,9 @@ contract below, interpolated by the phase's 4-tap filter and weighted by the
 stretched window. The pixel is the sum over elements and over the angles not
 dropped, rounded, shifted and saturated to 16 bits.
 
+RF reads fetch whole groups of four rows, so the last group of an acquisition can
+read up to three rows past ``L`` inside its slot; those rows are never used.
+
 Image rows are written in raster order. The order in which bursts are issued
 within an ensemble is free, but every pixel of the ensemble is written exactly once.
 
@@ -899,10 +902,12 @@ Errors and aborts
 An aborted ensemble issues no further reads or bands. Its outstanding read and
 write responses are awaited and discarded, its bands in flight produce no image
 writes, its slots are freed and its record carries the cause. Other ensembles,
-including the one being prefetched or drained beside it, are untouched. When every
-response arrives within 1 µs, the aborted ensemble's record is written, and the next
-ensemble (if its acquisitions are ready) issues its first band, within 2,048 core
-cycles of the error response. A halted engine starts nothing new until
+including the one being prefetched or drained beside it, are untouched. Records stay
+in ensemble order, so an aborted ensemble that was prefetched behind an older one
+ends after that one. When every response arrives within 1 µs, the aborted
+ensemble's record is written, and the next ensemble (if its acquisitions are ready)
+issues its first band, within 4,096 core cycles of the later of the error response
+and the end of the ensemble ahead of it. A halted engine starts nothing new until
 ``CTRL.RESUME``, and the descriptor that caused the halt is skipped (``DESC_HEAD``
 moves past it).
 
