@@ -7,7 +7,7 @@ PYTHON ?= python3
 
 RTL_FULL := rtl/cbf.f
 RTL_SMALL := rtl/cbf_small.f
-LINT_TOP ?= cbf_datapath
+LINT_TOP ?= cbf_top
 
 VERILATOR ?= verilator
 SLANG ?= slang

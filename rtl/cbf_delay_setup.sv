@@ -222,7 +222,11 @@ module cbf_delay_setup
   assign o_slope = slope_r;
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar m = 0; m <= HALF_APERTURE; m++) begin : g_dsq
-      assign o_dsq[b][m] = DSQ_W'(dsq_r[b][m]);
+      if (DSQ_CALC_W == DSQ_W) begin : g_same
+        assign o_dsq[b][m] = dsq_r[b][m];
+      end else begin : g_extend
+        assign o_dsq[b][m] = DSQ_W'(dsq_r[b][m]);
+      end
     end
   end
 
