@@ -104,7 +104,8 @@ module cbf_axi_rf_rd
     end
   end
 
-  assign o_arvalid = arvalid_r;
+  // Gated so that nothing is offered in the first cycle of a reset
+  assign o_arvalid = arvalid_r && i_rst_n;
   assign o_araddr  = araddr_r;
   assign o_arlen   = arlen_r;
 
@@ -117,7 +118,7 @@ module cbf_axi_rf_rd
   logic                       beat_stray;
   logic                       burst_end;
 
-  assign o_rready   = rready_r;
+  assign o_rready   = rready_r && i_rst_n;
   assign beat_take  = i_rvalid && rready_r && issued_r != '0;
   assign beat_stray = i_rvalid && rready_r && issued_r == '0;
   assign burst_end  = beat_take && i_rlast;

@@ -183,7 +183,8 @@ module cbf_axi_rf_wr
     end
   end
 
-  assign o_wvalid = wvalid_r;
+  // Valids and ready are gated so that nothing is offered in the first cycle of a reset
+  assign o_wvalid = wvalid_r && i_rst_n;
   assign o_wlast  = wlast_r;
 
   // AW queue
@@ -215,7 +216,7 @@ module cbf_axi_rf_wr
     end
   end
 
-  assign o_awvalid = aw_count_r != '0;
+  assign o_awvalid = (aw_count_r != '0) && i_rst_n;
   assign o_awaddr  = aw_addr_r[aw_head_r];
   assign o_awlen   = aw_len_r[aw_head_r];
 
@@ -266,7 +267,7 @@ module cbf_axi_rf_wr
     end
   end
 
-  assign o_bready = bready_r;
+  assign o_bready = bready_r && i_rst_n;
   assign o_outstanding = held_r;
 
   always_ff @(posedge i_clk) begin
