@@ -294,15 +294,20 @@ module cbf_regs
   assign coef_phase = coef_index[COEF_INDEX_W-1:TAP_INDEX_W];
   assign coef_tap = coef_index[TAP_INDEX_W-1:0];
 
+  // An arming taken this cycle shows at once, so a read right behind the ARM write
+  // never sees the old epoch as armed
+  logic [EPOCH_W-1:0] status_epoch;
+
+  assign status_epoch = arm_take ? epoch_r + 1'b1 : epoch_r;
   assign status_value = {
     {(APB_DATA_W - 2 * STATUS_EPOCH_W) {1'b0}},
-    epoch_r[STATUS_EPOCH_W-1:0],
+    status_epoch[STATUS_EPOCH_W-1:0],
     1'b0,
     i_busy,
     i_halt_cause,
     i_halted,
-    i_arming,
-    i_armed
+    i_arming || arm_take,
+    i_armed && !arm_take
   };
 
   // Address decode

@@ -315,11 +315,16 @@ struct Checker {
                CBF_FIELD_PUT(CBF_MAX_ANGLES, CBF_PARAM_ANGLES);
       case CBF_REG_CTRL:
         return enable;
-      case CBF_REG_STATUS:
-        return (c.armed ? CBF_STATUS_ARMED_MASK : 0u) | (c.arming ? CBF_STATUS_ARMING_MASK : 0u) |
+      case CBF_REG_STATUS: {
+        // An arming taken in this cycle already shows: new epoch, arming, not armed
+        bool taking = arm && !c.arming;
+        uint32_t shown = taking ? ((epoch + 1) & 0xFFu) : epoch;
+        return ((c.armed && !taking) ? CBF_STATUS_ARMED_MASK : 0u) |
+               ((c.arming || taking) ? CBF_STATUS_ARMING_MASK : 0u) |
                (c.halted ? CBF_STATUS_HALTED_MASK : 0u) |
                CBF_FIELD_PUT(c.halt_cause, CBF_STATUS_HALT_CAUSE) |
-               (c.busy ? CBF_STATUS_BUSY_MASK : 0u) | CBF_FIELD_PUT(epoch, CBF_STATUS_EPOCH);
+               (c.busy ? CBF_STATUS_BUSY_MASK : 0u) | CBF_FIELD_PUT(shown, CBF_STATUS_EPOCH);
+      }
       case CBF_REG_IRQ_STATUS:
         return irq_status;
       case CBF_REG_IRQ_ENABLE:
