@@ -223,7 +223,8 @@ cycles at the full frame rate. Three things can keep an acquisition out of the r
      - Outcome
    * - no free slot at the acquisition start
      - acquisition dropped whole, ``CNT_DROP_RING`` counted
-   * - FIFO full during the acquisition, or at its start
+   * - FIFO full during the acquisition, or at its start, or a frame-domain reset
+       during it
      - rest of the acquisition discarded, slot marked dropped, ``CNT_DROP_FIFO``
        counted
    * - write error response on any of its bursts
@@ -577,7 +578,7 @@ register is ignored without error. Reserved bits read 0.
      - ``CNT_DROP_FIFO``
      - RO
      - 0
-     - acquisitions dropped at FIFO overflow
+     - acquisitions dropped in capture (FIFO overflow or frame-domain reset)
    * - 0x06C
      - ``CNT_WRITE_ERR``
      - RO

@@ -698,6 +698,7 @@ void Block::count_fate(AcqInfo& a) {
       irq_status_ |= reg::kIrqDrop;
       break;
     case kFrameAbort:
+      cnt_drop_fifo_++;
       irq_status_ |= reg::kIrqDrop;
       break;
     case kWriteErr:
@@ -753,6 +754,7 @@ void Block::uncount_fate(AcqInfo& a) {
       cnt_drop_ring_--;
       break;
     case kDropFifo:
+    case kFrameAbort:
       cnt_drop_fifo_--;
       break;
     case kWriteErr:

@@ -615,7 +615,7 @@ void test_frame_reset() {
   CHECK_EQ(rig.record(0).record.status, kStatusEpochEnd);
   CHECK_EQ(rig.record(0).record.dropped_mask, 4);
   CHECK_EQ(rig.read(reg::kIrqStatus) & reg::kIrqDrop, reg::kIrqDrop);
-  CHECK_EQ(rig.read(reg::kCntDropFifo), 0);
+  CHECK_EQ(rig.read(reg::kCntDropFifo), 1);  // a frame-reset abort counts as a capture drop
 
   // frames while disarmed after the reset are ignored and counted
   uint32_t before = rig.read(reg::kCntIgnoredFrames);
