@@ -1,0 +1,228 @@
+// Top-level harness: transactors around the block, checked against cbf::Block
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "apb_driver.h"
+#include "axi_memory.h"
+#include "cbf_block.h"
+#include "cbf_model.h"
+#include "common.h"
+#include "fiber.h"
+#include "frame_source.h"
+
+namespace top {
+
+// Where software puts its rings and what it writes before arming
+struct Setup {
+  uint64_t acq_base = 0x37'4000'0000ull;
+  uint64_t desc_base = 0x21'8000'3000ull;
+  uint64_t cpl_base = 0x21'9000'5000ull;
+  uint32_t desc_size = 16;
+  uint32_t cpl_size = 8;
+  uint32_t acq_length = 256;
+  uint32_t irq_enable = 0x1F;
+  int16_t interp[16][4]{};
+  int16_t eq[3] = {1024, 0, 0};
+  std::vector<int16_t> offset;  // per channel, empty for all zero
+  uint32_t mask[4]{};
+};
+
+// One record as the block wrote it, with the model's verdict
+struct RecordSeen {
+  cbf::Record record;
+  uint64_t cycle = 0;
+  bool image_checked = false;
+};
+
+// Raised inside the test body when a wait can never end; caught at the body's top
+struct TestAbort {
+  std::string why;
+};
+
+class Harness : public AxiPort::Hooks {
+ public:
+  Harness(int num_channels, int num_depths, uint64_t seed);
+
+  // Test body (runs on the fiber)
+  void wait_cycles(uint64_t n);
+  void wait_until(const char* what, uint64_t timeout, std::function<bool()> condition);
+  uint32_t read(uint32_t addr, bool check = true);
+  void write(uint32_t addr, uint32_t data, uint32_t strobe = 0xF);
+  void post_write(uint32_t addr, uint32_t data);
+
+  Setup standard_setup();
+  void backpressure(int level);
+  void configure(const Setup& s);
+  void arm(bool enable = true);
+  void arm_begin(bool enable = true);
+  void arm_finish();
+  void set_enable(bool enable);
+  uint16_t queue(const cbf::EnsembleParams& p, bool irq = false, uint32_t user = 0);
+  uint16_t queue_raw(const uint8_t bytes[512]);
+
+  void acquire(int count, int rows, int period, const Waveform& wave = Waveform{}, bool fill_valid = false,
+               std::function<void(int)> on_begin = nullptr);
+  void idle_frames(int frames, bool valid = false, bool start = false);
+  void wait_frames(uint64_t timeout = 20'000'000);
+  void wait_records(size_t count, uint64_t timeout = 20'000'000);
+  void quiesce(uint64_t quiet = 4000, uint64_t timeout = 20'000'000);
+  void check_registers();
+  void check_memory();
+  void check_irq();
+
+  // What the test set out to provoke, checked on the records seen from `first` on
+  void expect_statuses(size_t first, const std::vector<int>& statuses);
+
+  void core_reset(int cycles = 8);
+  void frame_reset(int frames = 6);
+
+  // Registers whose value depends on clock-crossing timing after some event
+  void uncheck_register(uint32_t addr) { unchecked_.insert(addr); }
+
+  // Parts the tests reach into
+  cbf::Block& model() { return model_; }
+  AxiPort& rf() { return rf_; }
+  AxiPort& img() { return img_; }
+  ApbDriver& apb() { return apb_; }
+  FrameSource& frames() { return frames_; }
+  Log& log() { return log_; }
+  Rng& rng() { return rng_; }
+  const Setup& setup() const { return setup_; }
+  const std::vector<RecordSeen>& records() const { return records_; }
+  uint64_t cycle() const { return now_; }
+  int num_channels() const { return num_channels_; }
+  int num_depths() const { return num_depths_; }
+  bool small() const { return num_channels_ == 16; }
+  uint64_t slot_address(int slot) const { return setup_.acq_base + uint64_t(slot) * (1u << 20); }
+  uint64_t image_address(int index) const { return 0x45'0000'0000ull + uint64_t(index) * (2u << 20); }
+  void set_watchdog(uint64_t cycles) { watchdog_ = cycles; }
+  // For a harness self-test against a stand-in for the block
+  void set_address_checks(bool on) { address_checks_ = on; }
+  void set_final_checks(bool on) { final_checks_ = on; }
+  void set_model_registers(bool on) { model_registers_ = on; }
+  void note(const std::string& line) { notes_.push_back(line); }
+
+  // Simulator side
+  void start(std::function<void(Harness&)> body);
+  int core_cycle(const uint32_t* apb_out, const AxiOut& rf, const AxiOut& img);
+  Frame frame_cycle();
+  const int16_t* frame_data() const { return frames_.data(); }
+  bool core_reset_driven() const { return !rst_next_; }
+  const AxiIn& rf_drive() const { return rf_.drive(); }
+  const AxiIn& img_drive() const { return img_.drive(); }
+  const ApbPins& apb_pins() const { return apb_.pins(); }
+
+  // AXI hooks
+  void aw_accepted(AxiPort& port, const Burst& b) override;
+  void w_written(AxiPort& port, const Burst& b, uint64_t addr, const uint8_t* bytes) override;
+  void b_done(AxiPort& port, const Burst& b) override;
+  void ar_accepted(AxiPort& port, const Burst& b) override;
+
+ private:
+  struct ImageRegion {
+    uint64_t base;
+    uint64_t bytes;
+    uint16_t desc_index;
+  };
+
+  void body_wrapper();
+  void final_checks();
+  void model_warnings(const char* where);
+  void apb_done_write(uint32_t addr, uint32_t data, uint32_t strobe, bool slverr);
+  uint32_t apb_done_read(uint32_t addr, uint32_t data, bool slverr, bool check);
+  void on_record(uint64_t addr);
+  void check_image(const cbf::RecordResult& res, uint8_t status);
+  void check_slots(const cbf::Record& r);
+  void track_frame(bool valid, bool start);
+  bool in_cpl_ring(uint64_t addr) const;
+  const ImageRegion* region_of(uint64_t addr) const;
+  bool quiet() const;
+  uint64_t progress() const;
+  std::vector<uint32_t> register_list() const;
+  void summary();
+
+  int num_channels_;
+  int num_depths_;
+  int row_bytes_;
+  uint64_t seed_;
+  Log log_;
+  Rng rng_;
+  cbf::Block model_;
+  cbf::Memory dram_;
+  AxiPort rf_;
+  AxiPort img_;
+  ApbDriver apb_;
+  FrameSource frames_;
+  Fiber fiber_;
+  std::function<void(Harness&)> body_;
+
+  uint64_t now_ = 0;
+  bool rst_level_ = false;  // i_rst_n as the block sees it at this edge
+  bool rst_next_ = false;   // i_rst_n driven for the next edge
+  int reset_edges_ = 0;
+  bool irq_level_ = false;
+  bool irq_reset_reported_ = false;
+  bool frame_rst_driven_ = false;
+  bool frame_release_pending_ = false;
+  uint64_t frame_release_count_ = 0;
+  uint64_t last_frame_cycle_ = 0;
+
+  std::function<bool()> wake_;
+  uint64_t deadline_ = 0;
+  uint64_t wait_start_ = 0;
+  const char* waiting_for_ = nullptr;
+  bool timed_out_ = false;
+  bool finished_ = false;
+  bool aborted_ = false;
+  uint64_t watchdog_ = 400'000;
+  int result_ = 0;
+  bool address_checks_ = true;
+  bool final_checks_ = true;
+  bool model_registers_ = true;
+
+  Setup setup_;
+  uint32_t desc_tail_ = 0;
+  uint32_t cpl_tail_ = 0;
+  uint64_t queued_ = 0;
+  std::vector<ImageRegion> regions_;
+  std::map<uint64_t, int> image_writes_;  // 64-byte beat address -> writes
+  std::map<int, int> slot_writes_;        // slot -> capture bursts awaiting a response
+  std::map<uint16_t, int> image_bursts_;  // descriptor index -> image bursts awaiting a response
+  std::vector<RecordSeen> records_;
+  std::set<uint32_t> unchecked_;
+  std::vector<std::string> notes_;
+
+  // Acquisition lengths as the frame side saw them, for the slot compare
+  std::map<uint32_t, uint32_t> arm_length_;  // epoch -> length in effect
+  std::map<std::pair<uint32_t, uint32_t>, int> acq_rows_;
+  bool track_in_acq_ = false;
+  std::pair<uint32_t, uint32_t> track_key_{0, 0};
+  uint32_t track_epoch_ = 0;
+  uint32_t track_seq_ = 0;
+
+  uint64_t pixels_checked_ = 0;
+  uint64_t register_reads_checked_ = 0;
+  uint64_t slot_bytes_checked_ = 0;
+};
+
+// Each top-level test defines these
+extern const char* const kTestName;
+void test_main(Harness& h);
+
+// Interpolation and equalizer file named on the command line
+const std::string& coefficient_file();
+
+// Helpers for descriptors
+cbf::EnsembleParams default_params(int num_angles, uint64_t image_base);
+void set_angle(cbf::EnsembleParams& p, int angle, double degrees);
+void hann_window(cbf::EnsembleParams& p);
+bool load_coefficients(const std::string& path, Setup* s);
+
+}  // namespace top

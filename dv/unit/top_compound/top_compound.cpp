@@ -1,0 +1,108 @@
+// 8-angle compounding under random backpressure, with throughput figures
+
+#include "../../top/harness.cpp"
+
+const char* const top::kTestName = "top_compound";
+
+namespace {
+
+// Alternating large and small angles shortens the stalls at angle changes
+const double kAngles[8] = {-20.0, 20.0, -5.0, 5.0, -15.0, 15.0, -10.0, 10.0};
+
+cbf::EnsembleParams compound_params(const top::Harness& h, int image, int rows) {
+  cbf::EnsembleParams p = top::default_params(8, h.image_address(image));
+  for (int a = 0; a < 8; a++) top::set_angle(p, a, kAngles[a]);
+  p.k = 4 << 12;  // 4.0
+  p.fnum = 16;    // 1.0
+  p.row_count = rows;
+  p.out_shift = 4;
+  return p;
+}
+
+struct Perf {
+  uint32_t cycles, busy, starved, angles, stall_rows, stall_out;
+};
+
+Perf read_perf(top::Harness& h) {
+  using namespace cbf::reg;
+  return Perf{h.read(kPerfCycles, false), h.read(kPerfBusy, false), h.read(kPerfStarved, false),
+              h.read(kPerfAngles, false), h.read(kPerfStallRows, false), h.read(kPerfStallOut, false)};
+}
+
+std::string format(const char* f, double a, double b = 0, double c = 0, double d = 0) {
+  char text[256];
+  std::snprintf(text, sizeof(text), f, a, b, c, d);
+  return text;
+}
+
+}  // namespace
+
+void top::test_main(Harness& h) {
+  const int length = 2560;
+  const int rows = 2560;
+  const int ideal = rows / h.num_depths() * (h.num_channels() / 2);  // band cycles per angle
+  Setup s = h.standard_setup();
+  s.acq_length = uint32_t(length);
+  h.backpressure(2);
+  h.configure(s);
+  h.arm();
+
+  // The streaming part runs at 20 kHz PRF; the second part captures ensembles ahead with
+  // the engine off and then lets it run, so its figures measure the beamformer. The full
+  // build, run by hand, measures one ensemble captured ahead.
+  const int streamed = h.small() ? 3 : 0;
+  const int ahead = h.small() ? 2 : 1;
+  const int angles = 8 * ahead;
+
+  // Streaming at 20 kHz PRF
+  Waveform wave;
+  wave.amplitude = 2500;
+  wave.noise = 600;
+  for (int e = 0; e < streamed; e++) h.queue(compound_params(h, e, rows), false, uint32_t(e));
+  h.acquire(8 * streamed, length, 3125, wave);
+  h.wait_records(size_t(streamed));
+  h.quiesce();
+  h.check_registers();
+  Perf stream = read_perf(h);
+
+  // Beamformer-bound: ensembles captured ahead, then the engine is enabled
+  h.set_enable(false);
+  for (int e = streamed; e < streamed + ahead; e++) h.queue(compound_params(h, e, rows), false, uint32_t(e));
+  h.acquire(angles, length, length + 40, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+  Perf before = read_perf(h);
+  uint64_t start = h.cycle();
+  h.set_enable(true);
+  h.wait_records(size_t(streamed + ahead));
+  uint64_t elapsed = h.cycle() - start;
+  Perf after = read_perf(h);
+
+  // Figures
+  const auto& rec = h.records();
+  for (size_t i = 0; i < rec.size(); i++) {
+    h.note(format("top_compound: ensemble %.0f: %.0f cycles, %.0f cycles per angle (ideal %.0f)", double(i),
+                  double(rec[i].record.cycles), double(rec[i].record.cycles) / 8.0, double(ideal)));
+  }
+  double busy = double(after.busy - before.busy);
+  if (streamed > 0) {
+    h.note(format("top_compound: streaming at 20 kHz: PERF_BUSY %.0f of PERF_CYCLES %.0f (%.1f%%), %.0f angles",
+                  double(stream.busy), double(stream.cycles), 100.0 * stream.busy / std::max(1u, stream.cycles),
+                  double(stream.angles)));
+  }
+  h.note(format("top_compound: captured ahead: %.0f cycles for %.0f angles, %.0f per angle, busy %.1f%%",
+                double(elapsed), double(angles), double(elapsed) / angles, 100.0 * busy / double(elapsed)));
+  h.note(format("top_compound: captured ahead: starved %.0f, waiting for rows %.0f, waiting for output %.0f",
+                double(after.starved - before.starved), double(after.stall_rows - before.stall_rows),
+                double(after.stall_out - before.stall_out)));
+  h.note(format("top_compound: RF port: %.0f read bursts, at most %.0f outstanding; image port: %.0f write bursts",
+                double(h.rf().read_bursts()), double(h.rf().max_reads_outstanding()), double(h.img().write_bursts())));
+  if (after.angles - before.angles != uint32_t(angles)) {
+    h.log().error("PERF_ANGLES moved by %u over %d angles", after.angles - before.angles, angles);
+  }
+  if (busy > double(elapsed)) h.log().error("PERF_BUSY moved by more than the elapsed cycles");
+  if (after.busy - before.busy < uint32_t(angles * ideal)) {
+    h.log().error("PERF_BUSY moved by %u, below the %d band cycles of %d angles", after.busy - before.busy,
+                  angles * ideal, angles);
+  }
+}

@@ -1,0 +1,77 @@
+// Each reset alone in mid-traffic, then re-arming and a bit-exact ensemble
+
+#include "../../top/harness.cpp"
+
+const char* const top::kTestName = "top_reset";
+
+namespace {
+
+int image_index = 0;
+
+cbf::EnsembleParams params(top::Harness& h, int angles, int rows) {
+  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image_index++ % 12));
+  for (int a = 0; a < angles; a++) top::set_angle(p, a, 15.0 - 10.0 * a);
+  p.row_count = rows;
+  return p;
+}
+
+}  // namespace
+
+void top::test_main(Harness& h) {
+  const int length = 600;
+  Setup s = h.standard_setup();
+  s.acq_length = uint32_t(length);
+  h.backpressure(2);
+  h.configure(s);
+  h.arm();
+  Waveform wave;
+  size_t records = 0;
+
+  // Frame reset alone, in the middle of angle 2 of ensemble 1; an APB access goes out in
+  // the first core cycle after it and a frame with a start in the first frame cycle
+  h.queue(params(h, 4, 256), false, 1);
+  h.queue(params(h, 4, 256), false, 2);  // ends with EPOCH_END
+  h.acquire(7, length, 700, wave);
+  h.wait_until("acquisition 6 under way", 4'000'000, [&h] { return h.model().fate(h.model().epoch(), 6) != '-'; });
+  h.wait_cycles(200 * 8);
+  h.frame_reset(6);
+  h.wait_frames();
+  if (h.model().armed()) h.log().error("test: model still armed after the frame reset");
+  records += 2;
+  h.wait_records(records);
+  h.expect_statuses(0, {cbf::kStatusOk, cbf::kStatusEpochEnd});
+  h.quiesce(2000);
+  h.check_registers();
+  h.arm();
+  h.queue(params(h, 4, 256), false, 3);
+  h.acquire(4, length, 700, wave);
+  records += 1;
+  h.wait_records(records);
+  h.quiesce();
+  h.check_registers();
+
+  // Core reset in mid-traffic: ensemble 4 reads RF and writes its image while the
+  // acquisitions of ensemble 5 are captured
+  h.queue(params(h, 4, 512), false, 4);
+  h.queue(params(h, 4, 512), false, 5);
+  h.queue(params(h, 4, 512), false, 6);
+  h.acquire(12, length, 700, wave);
+  h.wait_until("RF reads and capture in flight", 4'000'000, [&h, records] {
+    return h.rf().reads_outstanding() >= 2 && h.records().size() == records + 1 && !h.frames().idle();
+  });
+  h.log().info("core reset with %zu RF reads outstanding", h.rf().reads_outstanding());
+  // Valid frames keep arriving through the reset; how many the frame side reports as
+  // ignored around it depends on the crossing
+  h.uncheck_register(cbf::reg::kCntIgnoredFrames);
+  h.core_reset(8);
+  records = h.records().size();
+  h.configure(s);
+  h.wait_frames();
+  h.quiesce(2000);
+  h.check_registers();
+  h.arm();
+  h.queue(params(h, 4, 512), false, 7);
+  h.acquire(4, length, 700, wave);
+  records += 1;
+  h.wait_records(records);
+}
