@@ -23,28 +23,35 @@ or says that it is not written yet.
      - high
      - Every burst carries its ensemble's tag, an error aborts only the tagged
        ensemble, and each record takes its own status.
-     - not yet written (top-level error test)
+     - ``top_errors``: an image write error on the last image burst of one
+       ensemble while the next runs, and an RF read error on the first read of
+       another; only the tagged ensemble is aborted, its neighbours are bit-exact
    * - 2
      - A core reset in mid-burst. AXI cannot abandon a burst, so stale beats and
        responses shift every later transfer.
      - high
      - The core reset is ARESETn of both ports, so the interconnect and memory reset
        with it. Responses with nothing outstanding are dropped and asserted.
-     - not yet written (top-level reset test)
+     - ``top_reset``: core reset in mid-traffic with the memory model reset
+       alongside, then re-arming and a bit-exact ensemble, and an APB access in the
+       first cycle after the reset
    * - 3
      - A frame-only reset sets the FIFO write pointer to zero. The Gray code jumps
        several bits and the core sees up to 27 stale rows, possibly with a start.
      - high
      - Each domain's reset is synchronized into the other, and the FIFO pointers and
        synchronizers stay at zero until a handshake completes.
-     - not yet written (capture unit test with frame reset)
+     - ``capture`` unit test (frame reset alone mid-acquisition, concurrent
+       assertion that a synchronized Gray pointer moves at most one step) and
+       ``top_reset`` (frame reset mid-acquisition, no phantom slot)
    * - 4
      - A frame reset spanning an acquisition start. The start is never seen, so
        every later ensemble compounds RF one angle off with good records.
      - high
      - A frame reset disarms capture and ends the epoch. The ensemble that spans it
        ends with ``EPOCH_END`` and software re-arms at angle 0.
-     - not yet written
+     - ``top_reset``: frame reset in the middle of an ensemble's angles, record
+       with ``EPOCH_END``, re-arming, then a bit-exact ensemble
    * - 5
      - A band whose rows span 510 to 512 positions. The 4-row group of its high row
        never fits below released + 512, so the read and the band wait on each other
@@ -54,7 +61,8 @@ or says that it is not written yet.
        window controller's progress is proven.
      - ``window_ctrl`` unit test (169 bands at an aligned span of exactly 512 run
        to completion) and its proof (``formal/window_ctrl.sby``, unbounded by
-       PDR); the descriptor rejection just over the bound is not yet tested
+       PDR), and ``top_corners`` (the largest accepted span runs to completion,
+       the descriptor just over it is rejected)
    * - 6
      - Unclipped band ranges. The last 13 bands of a 2,560-row angle need rows past
        the acquisition that are never fetched, so the last ensemble of a run never
@@ -62,14 +70,17 @@ or says that it is not written yet.
      - high
      - Band ranges are clipped to the segment's clipped range before they become
        positions.
-     - not yet written
+     - ``sched`` unit test (t0 of +250 rows, delays past the acquisition, the last
+       ensemble of a run completing) and ``top_corners`` (delays before time zero
+       and past the acquisition, bit-exact)
    * - 7
      - A transport layer that holds valid high. An acquisition runs to 4,096 samples
        and swallows the next start, so every second acquisition vanishes.
      - medium
      - A start always closes the open acquisition, and the configured length caps
        it.
-     - not yet written (capture unit test, continuous valid)
+     - ``capture`` unit test (continuous valid, length cap) and ``top_corners``
+       (valid held high between starts, every start gets a slot)
    * - 8
      - Two output band buffers held from issue to drain need latency plus drain
        within 64 cycles. With about 30 stages and 70% write-ready each band loses
@@ -78,7 +89,7 @@ or says that it is not written yet.
      - Four band buffers.
      - ``out`` unit test: at 70% random write-ready the full build never waited
        for a credit; the single-angle cycle target at the top level is not yet
-       measured
+       measured at full size
    * - 9
      - Phase-by-phase 4-tap filter design leaves an error common to every channel
        of about -32 dB, and a joint design only about -38 dB, short of 40 dB.
@@ -110,13 +121,15 @@ or says that it is not written yet.
      - medium
      - A record follows the last image response, or the end of processing for an
        ensemble without image. Records are written in ensemble order.
-     - not yet written
+     - ``desc`` unit test and ``top_errors`` (an invalid descriptor between two
+       good ones, records in order)
    * - 13
      - The read budget assumed 5 bursts in flight where a 20-degree segment needs
        about 7, and 10 after a segment change.
      - low
      - Figure corrected; 32 outstanding reads are provided.
-     - not yet written (throughput run)
+     - ``top_compound`` at full size under 300 ns latency: 20,706 cycles per angle,
+       at most 32 reads outstanding (run by hand; CI runs it at the reduced size)
    * - 14
      - Software stops capture after 12 acquisitions of an 8-angle ensemble, queues
        B and C and re-arms. One reading of the plan gives B the new acquisitions and
@@ -125,21 +138,23 @@ or says that it is not written yet.
      - The specification defines the end of an epoch: queued descriptors use up
        complete old sets, a partial set ends with ``EPOCH_END``, leftover slots are
        freed and counted, and later descriptors start at sequence 0.
-     - not yet written
+     - ``desc`` unit test (the specification's worked example) and ``top_corners``
+       (epoch changes with leftover acquisitions discarded)
    * - 15
      - The start of the last acquisition of a burst is lost at a full FIFO. No later
        row carries the report, so the ensemble waits for it for ever.
      - high
      - Lost starts and drop marks are held on the frame side and pushed as entries
        without data as soon as the FIFO has room.
-     - not yet written (capture unit test)
+     - ``capture`` unit test (lost starts reported with no later row)
    * - 16
      - A completion ring without a read pointer. Software delayed by 10 ms loses 9
        of 25 records to overwriting.
      - medium
      - Software writes ``CPL_TAIL``. An ensemble starts only with a free record
        entry.
-     - not yet written
+     - ``desc`` unit test (a completion ring filling up, the engine waits for
+       ``CPL_TAIL``)
    * - 17
      - Capture settings written at 480 MHz and used at 62.5 MHz with no defined
        crossing or time of effect. An ensemble can be filtered with an equalizer
@@ -148,7 +163,8 @@ or says that it is not written yet.
      - medium
      - The capture set crosses as one set by handshake at arming, and the
        interpolation coefficients are bound to the same epoch.
-     - not yet written (capture unit test)
+     - ``capture`` unit test (the set crosses by handshake at arming) and
+       ``top_corners`` (new masks at an arming)
 
 Noted, not a fault: at k of about 8.9 (7 MHz arrays at lambda pitch) and 20 degrees,
 angle and tile changes stall, by about 2,400 cycles per angle in ascending angle

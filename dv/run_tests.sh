@@ -19,10 +19,20 @@ else
   failed=$((failed + 1))
 fi
 
+# Build every binary first, several at a time
+bins=()
+for name in "$@"; do
+  for size in $(cat "dv/unit/$name/SIZES" 2>/dev/null || echo "small full"); do
+    bins+=("$build/$size/$name/Vtb_$name")
+  done
+done
+parallel=${TEST_PARALLEL:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
+make -s -k --no-print-directory -j "$parallel" JOBS=2 BUILD="$build" "${bins[@]}" >"$build/build.log" 2>&1
+
 for name in "$@"; do
   sizes=$(cat "dv/unit/$name/SIZES" 2>/dev/null || echo "small full")
-  seeds=$(cat "dv/unit/$name/SEEDS" 2>/dev/null || echo "1")
   for size in $sizes; do
+    seeds=$(cat "dv/unit/$name/SEEDS.$size" 2>/dev/null || cat "dv/unit/$name/SEEDS" 2>/dev/null || echo "1")
     bin="$build/$size/$name/Vtb_$name"
     if ! make -s --no-print-directory BUILD="$build" "$bin" >/dev/null 2>"$build/$name.$size.err"; then
       result=1
@@ -40,6 +50,8 @@ for name in "$@"; do
     label="$name@$size"
     if [ $result -eq 0 ]; then
       echo "PASS $label"
+      # Measured figures that a test reports
+      grep -h "per angle\|bias\|busy" "$build/$size/$name"/run.*.log 2>/dev/null | grep -v "^\[" | head -8 | sed 's/^/    /'
       passed=$((passed + 1))
     elif grep -qx "$label" "$known" 2>/dev/null; then
       echo "KNOWN-FAIL $label (listed in $known)"
