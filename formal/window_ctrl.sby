@@ -9,7 +9,7 @@ prove: depth 4
 pdr: mode prove
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
