@@ -19,6 +19,7 @@ module tb_out;
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int RANDOM_ENSEMBLES = 40;
   localparam int THROUGHPUT_BANDS = 300;
+  localparam int STALL_LIMIT = 20000;
 
   import "DPI-C" function shortint cbf_out_pixel(
     input longint sum,
@@ -502,6 +503,18 @@ module tb_out;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Watchdog: an output stage that stops moving ends the test rather than hanging it
+  longint last_progress = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || in_valid || (aw_valid && aw_ready) || (w_valid && w_ready) || credit ||
+        release_valid) begin
+      last_progress <= cycle;
+    end else if (cycle - last_progress > longint'(STALL_LIMIT)) begin
+      $fatal(1, "tb_out: no progress for %0d cycles (watchdog)", STALL_LIMIT);
+    end
+  end
 
   // Coverage of the abort paths, read from the design
   int drop_by_mark = 0;
