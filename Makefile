@@ -15,6 +15,14 @@ SIM_MODELS := dv/sim_models.f
 VFLAGS := --assert --timing -Wall -Wno-fatal -O2 --x-assign unique --x-initial unique \
 	-CFLAGS "-O1 -std=c++17 -I$(abspath dv/model)"
 
+# Coverage builds count lines, branches and cover points. Such a build registers
+# every point of every instance in one function, which took the compiler over 20
+# minutes at full size. Splitting the functions avoids that.
+COVERAGE ?=
+ifneq ($(COVERAGE),)
+VFLAGS += --coverage-line --coverage-user --output-split-cfuncs 500
+endif
+
 # Unit tests: dv/unit/NAME/files.f lists the testbench (paths relative to itself), tb_NAME is its top, every
 # .cpp beside it and the reference model are linked in, and SIZES says which builds
 # it runs at.
@@ -22,11 +30,11 @@ UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/files.f)))
 UNIT_NAMES := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 MODEL_SRC := $(wildcard dv/model/*.cpp)
 
-.PHONY: all lint test elab accuracy clean help
+.PHONY: all lint test elab accuracy coverage formal mutants clean help
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab accuracy unit-NAME (SIZE=full|small) clean"
+	@echo "targets: lint test elab accuracy coverage formal mutants unit-NAME (SIZE=full|small) clean"
 
 # Lint: Verilator and slang on each shipped build
 lint:
@@ -49,8 +57,25 @@ accuracy:
 	  echo "KNOWN-FAIL accuracy: image ratio below 40 dB (listed in dv/known_failures.txt)"; \
 	else exit $$rc; fi
 
+# Line and branch coverage over every test, merged. Coverage builds go to their own
+# folder. The report exits 3 when only the target is missed.
+coverage:
+	@bash dv/coverage/run.sh $(abspath $(BUILD))/coverage $(UNIT_NAMES); rc=$$?; \
+	if [ $$rc -eq 3 ] && grep -qx coverage dv/known_failures.txt; then \
+	  echo "KNOWN-FAIL coverage: below target (listed in dv/known_failures.txt)"; \
+	else exit $$rc; fi
+
+# Proofs of the window controller and the acquisition ring
+formal:
+	@bash formal/prove.sh $(abspath $(BUILD))/formal
+
+# Mutation check: each row of the mutant table on its own copy of the RTL, against the
+# unit test named in the row
+mutants:
+	@bash dv/mutants/run.sh -b $(BUILD)
+
 define unit_rule
-$(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $$(wildcard rtl/*.sv rtl/*.f) $(MODEL_SRC) $$(wildcard dv/model/*.h)
+$(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $$(wildcard rtl/*.sv rtl/*.f) $(MODEL_SRC) $$(wildcard dv/model/*.h dv/top/*)
 	@mkdir -p $$(@D)
 	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $$(@D) -o Vtb_$(1) \
 	  --top-module tb_$(1) -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) \
