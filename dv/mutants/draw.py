@@ -29,9 +29,12 @@ HEADER = """\
 # condition of an if negated), swap (the two arms of a ?: exchanged).
 #
 # A row leaves the table only if its mutant does not build or its line is gone, and
-# later draws only add rows. The result is killed (with the first failing seed),
-# survived or not run. A survivor shown to be equivalent is waived with its reason,
-# and at most two rows are waived.
+# later draws only add rows. Line numbers are those of the commit in the draw's note,
+# and run.sh finds a line that has since moved by its text. The result is killed
+# (with the first failing seed and whether an RTL assertion, a testbench check or
+# the cycle watchdog caught it), survived, or equivalent (eqy) when the proof in
+# equiv/ID.eqy passes. Any other survivor needs a new check in its test, or a waiver
+# with its reason, and at most two rows are waived.
 """
 FIELDS = ["id", "class", "file", "line", "operator", "old", "new", "test", "result", "waiver"]
 
@@ -312,15 +315,18 @@ def main():
     parser.add_argument("--only", choices=["control", "datapath"], help="draw one class only")
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, keep the table")
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE,
+                        help="table to add to (another path repeats a draw from scratch)")
     args = parser.parse_args()
+    table = args.table
 
     rows = []
-    if TABLE.exists():
-        with TABLE.open() as handle:
+    if table.exists():
+        with table.open() as handle:
             rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     taken = {(row["file"], int(row["line"])) for row in rows}
     # Rows that left the table are noted in a comment and never drawn again
-    for name, number in re.findall(r"^# .*\b(rtl/\w+\.sv):(\d+)", TABLE.read_text() if rows else "", re.M):
+    for name, number in re.findall(r"^# .*\b(rtl/\w+\.sv):(\d+)", table.read_text() if rows else "", re.M):
         taken.add((name, int(number)))
 
     files = [f for f in source(args.rev, "cbf_files.f").split() if f.endswith(".sv")]
@@ -356,14 +362,16 @@ def main():
             })
     pathlib.Path(random_file).unlink()
 
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    # Numbers of rows that left are not given out again
+    gone = re.findall(r"^# M(\d+) left", table.read_text() if rows else "", re.M)
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + [int(n) for n in gone], default=0)
     for offset, row in enumerate(added):
         row["id"] = f"M{next_id + offset:02d}"
     commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", args.rev],
                             capture_output=True, text=True, check=True).stdout.strip()
     note = (f"# Rows {added[0]['id']} to {added[-1]['id']}: draw.py --seed \"{args.seed}\" "
             f"--per-class {args.per_class}{' --only ' + args.only if args.only else ''}, on the RTL of commit {commit}\n")
-    handle = sys.stdout if args.dry_run else TABLE.open("a")
+    handle = sys.stdout if args.dry_run else table.open("a")
     if not rows:
         handle.write(HEADER)
     handle.write(note)
