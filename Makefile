@@ -23,6 +23,11 @@ ifneq ($(COVERAGE),)
 VFLAGS += --coverage-line --coverage-user --output-split-cfuncs 500
 endif
 
+# A full-size build leaves several gigabytes of generated sources and objects, and
+# a CI run holds about a hundred builds, so only the binary and its log are kept.
+# KEEP_OBJECTS=1 keeps them for debugging.
+KEEP_OBJECTS ?=
+
 # Unit tests: dv/unit/NAME/files.f lists the testbench (paths relative to itself), tb_NAME is its top, every
 # .cpp beside it and the reference model are linked in, and SIZES says which builds
 # it runs at.
@@ -81,6 +86,8 @@ $(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $$(wildcard rtl/*.sv rt
 	  --top-module tb_$(1) -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) \
 	  -F dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) $(MODEL_SRC) > $$(@D)/build.log 2>&1 \
 	  || { tail -40 $$(@D)/build.log; exit 1; }
+	$(if $(KEEP_OBJECTS),,@find $$(@D) -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' \
+	  -o -name '*.h' -o -name '*.d' -o -name '*.mk' \) -delete)
 endef
 $(foreach n,$(UNIT_NAMES),$(foreach s,full small,$(eval $(call unit_rule,$(n),$(s)))))
 

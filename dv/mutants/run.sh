@@ -140,7 +140,13 @@ while IFS=$'\t' read -r id result; do
 done <"$results"
 [ $record -eq 1 ] && python3 dv/mutants/table.py record "$results"
 
-total=$(wc -l <"$results")
+# Every row must have its result, or the run proves nothing
+total=$(wc -l <"$results" 2>/dev/null || echo 0)
+expected=$(echo "$rows" | grep -c .)
+if [ "$total" -ne "$expected" ] || [ "$expected" -eq 0 ]; then
+  echo "FAIL: $total results for $expected mutants"
+  exit 1
+fi
 echo "$killed killed, $survived survived ($waived waived), $equivalent proved equivalent," \
   "$((total - killed - survived - equivalent)) not run or failed to run, $(( $(date +%s) - start )) s"
 if [ $bad -ne 0 ]; then
