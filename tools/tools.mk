@@ -44,3 +44,6 @@ sim2:
 	  $$dir/Vtb +seed=1 > $$dir/run.log 2>&1 || { tail -20 $$dir/run.log; exit 1; }; \
 	  grep "$$t:" $$dir/run.log | tail -1; \
 	done
+
+# Synthesis, layout and equivalence steps
+-include $(filter-out tools/tools.mk,$(wildcard tools/*.mk))
