@@ -65,6 +65,19 @@ module cbf_compound
     slot_t       slot;
   } place_t;
 
+  // Single-valued fields read as zero, so that no index can pass its array
+  function automatic int slot_index(input slot_t slot);
+    return (FOLD > 1) ? int'(slot) : 0;
+  endfunction
+
+  function automatic int bank_index(input bank_t bank);
+    return (NUM_BANKS > 1) ? int'(bank) : 0;
+  endfunction
+
+  function automatic int deep_index(input deep_t deep);
+    return (DEEP > 1) ? int'(deep) : 0;
+  endfunction
+
   function automatic place_t place_of(input tile_band_t tile_band, input pair_t pair);
     logic [WORD_W-1:0] word;
     int line;
@@ -159,7 +172,7 @@ module cbf_compound
   logic                  s4_sign_r  [NUM_DEPTHS][2];
 
   always_comb begin
-    s3_old = pair_word_t'(s3_line_r[int'(s3_place_r.slot)*PAIR_BITS+:PAIR_BITS]);
+    s3_old = pair_word_t'(s3_line_r[slot_index(s3_place_r.slot)*PAIR_BITS+:PAIR_BITS]);
     if (s3_ctx_r.band.role != ROLE_MIDDLE && s3_ctx_r.band.role != ROLE_LAST) begin
       s3_old = '0;
     end
@@ -205,7 +218,7 @@ module cbf_compound
       end
     end
     s4_line_new = s4_line_r;
-    s4_line_new[int'(s4_place_r.slot)*PAIR_BITS+:PAIR_BITS] = s4_pix;
+    s4_line_new[slot_index(s4_place_r.slot)*PAIR_BITS+:PAIR_BITS] = s4_pix;
   end
 
   always_ff @(posedge i_clk) begin
@@ -260,7 +273,7 @@ module cbf_compound
     end
   end
 
-  assign rd_line = rd_data[s2_place_r.line.bank][s2_place_r.line.deep];
+  assign rd_line = rd_data[bank_index(s2_place_r.line.bank)][deep_index(s2_place_r.line.deep)];
 
   // Outputs
   assign o_valid = s5_valid_r &&

@@ -14,7 +14,10 @@ module cbf_out_buf
     input  pair_t                        i_wr_pair,
     input  pixel_t [NUM_DEPTHS-1:0][1:0] i_wr_pix,
     input  logic   [     BUF_W-1:0]      i_rd_buf,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Always zero when a band is one beat
     input  logic   [    BEAT_W-1:0]      i_rd_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
     output beat_t                        o_rd_data
 );
 
@@ -35,10 +38,14 @@ module cbf_out_buf
 
   band_beats_t rd_band;
 
-  assign rd_band   = band_beats_t'(band_r[i_rd_buf]);
+  assign rd_band = band_beats_t'(band_r[i_rd_buf]);
 
   // A one-beat band ignores the beat index
-  assign o_rd_data = rd_band[int'(i_rd_beat)%BAND_BEATS];
+  if (BAND_BEATS > 1) begin : g_beats
+    assign o_rd_data = rd_band[i_rd_beat];
+  end else begin : g_one_beat
+    assign o_rd_data = rd_band[0];
+  end
 
   // Assertions
 `ifndef SYNTHESIS

@@ -178,6 +178,19 @@ module cbf_sched_range
     end
   end
 
+  // Square table padded to a power of two, so that no half-width can pass its end
+  localparam int DSQ_ENTRIES = 1 << HALF_W;
+
+  logic [DSQ_W-1:0] dsq_table[2][DSQ_ENTRIES];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      for (int m = 0; m < DSQ_ENTRIES; m++) begin
+        dsq_table[b][m] = (m <= HALF_APERTURE) ? i_dsq[b][(m <= HALF_APERTURE) ? m : HALF_APERTURE] : '0;
+      end
+    end
+  end
+
   // Half-width, leading delay rounded, trailing delay low half
   logic                    s4_valid_r;
   logic                    s4_client_r;
@@ -251,7 +264,7 @@ module cbf_sched_range
     s5_client_r      <= s4_client_r;
     s5_row_low_r     <= s4_row_low_r;
     s5_last_r        <= s4_last_r;
-    s5_dsq_r         <= i_dsq[s4_bank_r][s4_half_r];
+    s5_dsq_r         <= dsq_table[s4_bank_r][s4_half_r];
     s5_tx_high_r     <= {tx_high_upper, s4_tx_high_lo_r[TX_LO_W-1:0]};
     s5_base_low_r    <= (sum_t'(s4_txq_low_r) >>> 1) + s4_adjust_low_r;
     s5_rsq_r         <= s4_rsq_r;
