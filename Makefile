@@ -87,7 +87,7 @@ $(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $$(wildcard rtl/*.sv rt
 	  -F dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) $(MODEL_SRC) > $$(@D)/build.log 2>&1 \
 	  || { tail -40 $$(@D)/build.log; exit 1; }
 	$(if $(KEEP_OBJECTS),,@find $$(@D) -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' \
-	  -o -name '*.h' -o -name '*.d' -o -name '*.mk' \) -delete)
+	  -o -name '*.h' -o -name '*.gch' -o -name '*.d' -o -name '*.mk' \) -delete)
 endef
 $(foreach n,$(UNIT_NAMES),$(foreach s,full small,$(eval $(call unit_rule,$(n),$(s)))))
 
