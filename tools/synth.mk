@@ -1,0 +1,76 @@
+# Synthesis with gatesyn at the ASAP7 slow corner; included by tools/tools.mk.
+#
+# FLOW_HOME is the flow folder of OpenROAD-flow-scripts, which holds the ASAP7
+# platform. The top Makefile defaults SIZE to small for the tests, so synthesis
+# takes the full build unless SIZE is given.
+
+FLOW_HOME ?= $(error set FLOW_HOME to the OpenROAD flow scripts' flow folder)
+SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR = $(SYNTH_PLATFORM)/lib/NLDM
+SYNTH_VT ?= RVT
+SYNTH_THREADS ?= 4
+# Synthesis aims at 88% of the period: left to its own estimate it trades the
+# slack for area and builds ripple-carry adders that its timing report then shows
+# late. The constraints and the reports keep the full period.
+SYNTH_MARGIN ?= 0.12
+SYNTH_SDC := syn/cbf.sdc
+SYNTH_MACROS := fakeram7_256x256
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_SIZE := $(if $(filter command line environment,$(origin SIZE)),$(SIZE),full)
+SYNTH_LIST = $(if $(filter small,$(SYNTH_SIZE)),$(RTL_SMALL),$(RTL_FULL))
+SYNTH_TOP = $(if $(UNIT),$(UNIT),cbf_top)
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_SIZE)$(if $(UNIT),/$(UNIT))
+
+# Slow corner, standard cells first (the first file sets the units), macros last
+SYNTH_LIBS = $(foreach group,AO_$(SYNTH_VT)_SS_nldm_211120.lib.gz INVBUF_$(SYNTH_VT)_SS_nldm_220122.lib.gz \
+	OA_$(SYNTH_VT)_SS_nldm_211120.lib.gz SEQ_$(SYNTH_VT)_SS_nldm_220123.lib \
+	SIMPLE_$(SYNTH_VT)_SS_nldm_211120.lib.gz,$(SYNTH_LIB_DIR)/asap7sc7p5t_$(group)) \
+	$(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
+SYNTH_VT_LEF_R := R
+SYNTH_VT_LEF_L := L
+SYNTH_VT_LEF_SLVT := SL
+SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
+	$(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_$(SYNTH_VT_LEF_$(patsubst %VT,%,$(SYNTH_VT)))_1x_220121a.lef \
+	$(foreach macro,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lef/$(macro).lef)
+
+# One run: top, file list, output folder
+define synth_run
+	@mkdir -p $(3)
+	@rm -f $(3)/hold.rpt $(3)/hold.rpt.paths $(3)/summary.txt $(3)/worst.*.rpt $(3)/failing.*.rpt $(3)/endpoints.*.rpt
+	@for f in $(SYNTH_LIBS) $(SYNTH_LEFS); do \
+	  test -f $$f || { echo "synth: missing $$f"; exit 1; }; done
+	@echo "synth $(1) from $(2) into $(3)"
+	@set -o pipefail; $(GATESYN) tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(3) $(SYNTH_THREADS) \
+	  "$(SYNTH_LIBS)" "$(SYNTH_LEFS)" "$(SYNTH_DONT_USE)" "" $(SYNTH_MARGIN) > $(3)/synth.log 2>&1 \
+	  || { tail -30 $(3)/synth.log; echo "synth: gatesyn failed (log $(3)/synth.log)"; exit 1; }
+	$(PYTHON) tools/synth_report.py $(3) --top $(1)
+endef
+
+.PHONY: synth synth-unit synth-summary
+synth:
+	$(call synth_run,cbf_top,$(SYNTH_LIST),$(BUILD)/synth/$(SYNTH_SIZE))
+
+# A unit as top, with the sizes of the build
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=cbf_name"; exit 1; }
+	$(call synth_run,$(UNIT),$(SYNTH_LIST),$(BUILD)/synth/$(SYNTH_SIZE)/$(UNIT))
+
+# The summary of an earlier run, without synthesizing again
+synth-summary:
+	$(PYTHON) tools/synth_report.py $(SYNTH_DIR) --top $(SYNTH_TOP)
+
+# Hold at the fast corner in OpenSTA, on the netlist of an earlier run
+SYNTH_FAST_LIBS = $(subst _SS_,_FF_,$(SYNTH_LIBS))
+STA ?= sta
+.PHONY: synth-hold
+synth-hold:
+	@test -f $(SYNTH_DIR)/$(SYNTH_TOP).v || { echo "synth-hold: no netlist in $(SYNTH_DIR), run make synth first"; exit 1; }
+	@rm -f $(SYNTH_DIR)/hold.rpt
+	STA_NETLIST=$(SYNTH_DIR)/$(SYNTH_TOP).v STA_TOP=$(SYNTH_TOP) STA_SDC=$(SYNTH_SDC) \
+	  STA_LIBS="$(SYNTH_FAST_LIBS)" STA_OUT=$(SYNTH_DIR)/hold.rpt \
+	  $(STA) -no_splash -exit tools/synth_sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  || { grep -v "^Warning 1212" $(SYNTH_DIR)/sta.log | tail -20; exit 1; }
+	@if grep -q "^Error" $(SYNTH_DIR)/sta.log || ! test -f $(SYNTH_DIR)/hold.rpt; then \
+	  grep "^Error" $(SYNTH_DIR)/sta.log; echo "synth-hold: the timer stopped (log $(SYNTH_DIR)/sta.log)"; exit 1; fi
+	$(PYTHON) tools/synth_report.py $(SYNTH_DIR) --top $(SYNTH_TOP)
