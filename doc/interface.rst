@@ -830,8 +830,10 @@ Settled cases
    * - ``CTRL.DISARM`` or re-arming in mid-acquisition
      - the acquisition ends at the last frame received and is kept
    * - ``CTRL.DISARM`` while arming
-     - takes effect when the arming completes and ends an empty epoch (``T`` = 0);
-       ``STATUS.ARMING`` stays set until then, so an ``ARM`` in between is ignored
+     - is held until the arming completes, then disarms capture and ends the
+       epoch. ``STATUS.ARMING`` stays set until the frame domain has disarmed
+       again, so an ``ARM`` or ``DISARM`` in between is ignored. With no start
+       while ``STATUS.ARMING`` is set, the epoch is empty (``T`` = 0)
    * - saturation count of an aborted ensemble
      - pixels of bands dropped after the abort may or may not be counted, in the
        record and in ``CNT_OUT_SAT``

@@ -126,6 +126,7 @@ module cbf_capture
   logic                   armed_r;
   logic                   pending_arm_r;
   logic                   pending_disarm_r;
+  logic                   disarm_held_r;
   logic                   sent_r;
   logic                   sent_arm_r;
   logic                   cmd_done;
@@ -294,10 +295,15 @@ module cbf_capture
   // Commands cross one at a time, in the order written. DISARM behind a queued ARM
   // waits for it; a link loss fails a command in flight, and the epoch it may have
   // opened is closed by the marks made after the drain.
-  assign o_arming = pending_arm_r || (sent_r && sent_arm_r);
+  //
+  // A DISARM taken while arming is held and sent once the ARM is done, and ARMING
+  // stays set until the frame domain has disarmed again. Dropping it when the ARM
+  // alone completes would show capture idle while the frame domain still takes
+  // starts.
+  assign o_arming = pending_arm_r || (sent_r && sent_arm_r) || disarm_held_r;
   assign o_armed = armed_r;
   assign arm_take = i_arm && !o_arming;
-  assign disarm_take = i_disarm && !i_arm && (o_arming || armed_r);
+  assign disarm_take = i_disarm && !i_arm && ((o_arming && !disarm_held_r) || armed_r);
   assign launch_ok = rd_link && !sent_r && !synth_r;
   assign launch_arm = launch_ok && pending_arm_r;
   assign launch_disarm = launch_ok && !pending_arm_r && pending_disarm_r;
@@ -319,12 +325,14 @@ module cbf_capture
       armed_r          <= 1'b0;
       pending_arm_r    <= 1'b0;
       pending_disarm_r <= 1'b0;
+      disarm_held_r    <= 1'b0;
       sent_r           <= 1'b0;
       sent_arm_r       <= 1'b0;
     end else begin
       if (cmd_done) begin
         sent_r <= 1'b0;
         if (sent_arm_r) armed_r <= !pending_disarm_r;
+        else disarm_held_r <= 1'b0;
       end
       if (launch_arm) begin
         sent_r        <= 1'b1;
@@ -344,11 +352,15 @@ module cbf_capture
       if (disarm_take) begin
         armed_r          <= 1'b0;
         pending_disarm_r <= 1'b1;
+        disarm_held_r    <= o_arming;
       end
       if (!rd_link) begin
         armed_r <= 1'b0;
         sent_r  <= 1'b0;
-        if (!pending_arm_r && !arm_take) pending_disarm_r <= 1'b0;
+        if (!pending_arm_r && !arm_take) begin
+          pending_disarm_r <= 1'b0;
+          disarm_held_r    <= 1'b0;
+        end
       end
     end
   end

@@ -558,8 +558,8 @@ struct Checker {
     if (c.psel && c.penable && !c.pready) error("wait state in an access phase");
     if (is_access) access(c);
 
-    // The capture stand-in reached ARMED: tell the block model
-    if (last_arming && !c.arming && c.armed) block->arm_done();
+    // The capture stand-in finished arming: tell the block model
+    if (last_arming && !c.arming) block->arm_done();
     last_arming = c.arming;
 
     Pending done = pending;
