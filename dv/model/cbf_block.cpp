@@ -257,6 +257,7 @@ void Block::core_reset() {
   capture_sat_known_ = out_sat_known_ = perf_angles_known_ = discarded_known_ = true;
 
   capture_state_ = CaptureState::kDisarmed;
+  disarm_pending_ = false;
   epoch_count_ = 0;
   in_acq_ = false;
   current_rows_ = current_limit_ = 0;
@@ -352,7 +353,10 @@ void Block::write_register(uint32_t a, uint32_t data) {
       ctrl_enable_ = data & reg::kCtrlEnable;
       if (data & reg::kCtrlArm) {
         arm();
-      } else if ((data & reg::kCtrlDisarm) && capture_state_ != CaptureState::kDisarmed) {
+      } else if ((data & reg::kCtrlDisarm) && capture_state_ == CaptureState::kArming) {
+        // Held until the frame domain has the set, so the epoch ends empty
+        disarm_pending_ = true;
+      } else if ((data & reg::kCtrlDisarm) && capture_state_ == CaptureState::kArmed) {
         end_epoch(false);
       }
       if (data & reg::kCtrlResume) {
@@ -557,7 +561,13 @@ void Block::arm() {
 void Block::arm_done() { complete_arming(); }
 
 void Block::complete_arming() {
-  if (capture_state_ == CaptureState::kArming) capture_state_ = CaptureState::kArmed;
+  if (capture_state_ != CaptureState::kArming) return;
+  capture_state_ = CaptureState::kArmed;
+  if (disarm_pending_) {
+    disarm_pending_ = false;
+    end_epoch(false);
+    advance();
+  }
 }
 
 void Block::end_epoch(bool frame_reset) {
@@ -571,6 +581,7 @@ void Block::end_epoch(bool frame_reset) {
   }
   e.tail_ordinal = consumed_ + remaining;
   capture_state_ = CaptureState::kDisarmed;
+  disarm_pending_ = false;
 }
 
 Block::Epoch& Block::epoch_info(uint32_t number) {

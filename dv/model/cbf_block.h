@@ -184,8 +184,10 @@ class Block {
   // One frame-clock cycle of the transport layer; data holds NUM_CHANNELS 14-bit samples
   void frame(bool valid, bool start, const int16_t* data);
 
-  // The frame domain has the capture set (arming completes at the latest on the next start)
+  // The frame domain has the capture set (arming completes at the latest on the next start).
+  // A DISARM written while arming ends the new epoch here, with no start in it.
   void arm_done();
+  bool arming() const { return capture_state_ == CaptureState::kArming; }
 
   // Descriptor memory in, images, records and acquisition slots out
   Memory& memory() { return memory_; }
@@ -339,6 +341,7 @@ class Block {
 
   // Frame domain
   CaptureState capture_state_ = CaptureState::kDisarmed;
+  bool disarm_pending_ = false;
   uint32_t epoch_count_ = 0;
   bool in_acq_ = false;
   uint64_t current_acq_ = 0;

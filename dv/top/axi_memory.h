@@ -92,6 +92,7 @@ class AxiPort {
     virtual void b_done(AxiPort&, const Burst&) {}
     virtual void ar_accepted(AxiPort&, const Burst&) {}
     virtual void r_done(AxiPort&, const Burst&) {}
+    virtual void r_beat(AxiPort&, const Burst&) {}
   };
 
   AxiPort(std::string name, cbf::Memory& memory, Log& log, uint64_t seed, Hooks& hooks)
@@ -338,6 +339,7 @@ class AxiPort {
   void finish_r() {
     last_activity_ = now_;
     Burst& b = r_queue_.front();
+    hooks_.r_beat(*this, b);
     b.done++;
     read_beats_++;
     if (b.done == b.beats) {

@@ -17,6 +17,7 @@ struct Waveform {
   int noise = 300;        // uniform noise, plus or minus
   double cycles = 0.25;   // tone frequency in cycles per sample
   int spikes = 0;         // full-scale samples per acquisition and channel, on average per 1,000
+  int zero_from = -1;     // rows from here on are 0 on every channel (when not negative)
 };
 
 // One piece of the frame plan
@@ -94,6 +95,7 @@ class FrameSource {
 
   // Sample of the tone-and-noise waveform; deterministic in (seed, row, channel)
   static int16_t sample(const Waveform& w, uint64_t seed, int row, int channel) {
+    if (w.zero_from >= 0 && row >= w.zero_from) return 0;
     uint64_t h = hash64(seed * 0x100000001B3ull + uint64_t(row) * 131 + uint64_t(channel));
     double phase = double(hash64(seed ^ uint64_t(channel) * 0x9E37) % 1000) / 1000.0;
     double tone = w.amplitude * std::sin(2.0 * M_PI * (w.cycles * row + phase));

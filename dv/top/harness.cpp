@@ -141,6 +141,10 @@ void Harness::write(uint32_t addr, uint32_t data, uint32_t strobe) {
 }
 
 void Harness::post_write(uint32_t addr, uint32_t data) {
+  if (hold_posts_) {
+    held_posts_.push_back({addr, data});
+    return;
+  }
   ApbTransfer t;
   t.write = true;
   t.addr = addr;
@@ -391,7 +395,7 @@ void Harness::expect_statuses(size_t first, const std::vector<int>& statuses) {
   }
 }
 
-void Harness::core_reset(int cycles) {
+void Harness::core_reset(int cycles, bool start_after) {
   apb_.clear_queue();
   apb_.set_probe_in_reset(true);
   rst_next_ = false;
@@ -408,6 +412,12 @@ void Harness::core_reset(int cycles) {
   track_in_acq_ = false;
   track_epoch_ = 0;
   track_seq_ = 0;
+  record_beats_.clear();
+  hold_posts_ = false;
+  held_posts_.clear();
+  // The fiber resumes at now_ + cycles and releases the reset for the edge after
+  release_edge_ = now_ + uint64_t(cycles) + 1;
+  start_on_release_ = start_after;
   wait_cycles(uint64_t(cycles));
   apb_.set_probe_in_reset(false);
 
@@ -441,10 +451,34 @@ void Harness::frame_reset(int frames) {
   reset.start_in_fill = true;  // frames arriving during the reset are ignored
   frames_.append(reset);
   idle_frames(3, true, true);  // a start in the first frame after the reset, while disarmed
+  // Record hand-backs wait, so the APB port is free when the reset ends
   uint64_t before = frame_release_count_;
+  hold_posts_ = true;
+  apb_.set_gap_max(0);
   wait_until("frame reset", 100000, [this, before] { return frame_release_count_ > before; });
-  // First core cycle after the frame reset ended
-  read(cbf::reg::kStatus);
+  if (!apb_.idle()) log_.error("test: APB busy at the end of the frame reset");
+
+  // The setup phase goes out in the first core cycle after the frame reset ended
+  uint64_t release = now_;
+  uint64_t completed = 0;
+  bool done = false;
+  ApbTransfer t;
+  t.addr = cbf::reg::kStatus;
+  t.done = [this, &done, &completed](uint32_t data, bool err, bool cut) {
+    if (!cut) apb_done_read(cbf::reg::kStatus, data, err, true);
+    completed = now_;
+    done = true;
+  };
+  apb_.push(t);
+  wait_until("first access after frame reset", 1000, [&done] { return done; });
+  apb_.set_gap_max(3);
+  hold_posts_ = false;
+  for (const auto& [addr, data] : held_posts_) post_write(addr, data);
+  held_posts_.clear();
+  if (completed != release + 2) {
+    log_.error("first access after frame reset completed %llu cycles after the release, expected 2",
+               ull(completed - release));
+  }
 }
 
 // Simulator side
@@ -504,6 +538,14 @@ Frame Harness::frame_cycle() {
     frame_release_count_++;
   }
   Frame f = frames_.next();
+  // A frame edge lies between core edges now_ and now_ + 1, and the next one 7.7 core
+  // cycles later, so that next edge is the first after the release edge
+  if (start_on_release_ && f.rst_n && now_ + 7 >= release_edge_) {
+    start_on_release_ = false;
+    start_frame_cycle_ = now_;
+    f.valid = true;
+    f.start = true;
+  }
   if (!f.rst_n) {
     if (!frame_rst_driven_) {
       model_.frame_reset();
@@ -561,7 +603,12 @@ const Harness::ImageRegion* Harness::region_of(uint64_t addr) const {
   return nullptr;
 }
 
+void Harness::notify(const char* kind, AxiPort& port, const Burst& b, uint64_t addr) {
+  if (observer_) observer_(PortEvent{kind, &port == &rf_, &b, addr, now_});
+}
+
 void Harness::aw_accepted(AxiPort& port, const Burst& b) {
+  notify("aw", port, b, b.addr);
   if (!address_checks_) return;
   if (&port == &img_) {
     if (const ImageRegion* r = region_of(b.addr)) image_bursts_[r->desc_index]++;
@@ -581,9 +628,10 @@ void Harness::aw_accepted(AxiPort& port, const Burst& b) {
 }
 
 void Harness::w_written(AxiPort& port, const Burst& b, uint64_t addr, const uint8_t* bytes) {
-  (void)b;
+  notify("w", port, b, addr);
   if (&port != &img_ || !address_checks_) return;
   if (in_cpl_ring(addr)) {
+    record_beats_[addr].assign(bytes, bytes + kRecordBytes);
     // A record never goes out before the last image write response of its ensemble
     uint16_t index = uint16_t(bytes[4] | bytes[5] << 8);
     auto it = image_bursts_.find(index);
@@ -601,6 +649,7 @@ void Harness::w_written(AxiPort& port, const Burst& b, uint64_t addr, const uint
 }
 
 void Harness::b_done(AxiPort& port, const Burst& b) {
+  notify("b", port, b, b.addr);
   if (&port == &rf_) {
     if (b.addr >= setup_.acq_base) {
       int slot = int((b.addr - setup_.acq_base) / kSlotBytes);
@@ -618,14 +667,29 @@ void Harness::b_done(AxiPort& port, const Burst& b) {
     return;
   }
   if (b.beats != 1) log_.error("img: record write of %d beats at 0x%llx", b.beats, ull(b.addr));
-  if (b.error) {
-    log_.info("record write at 0x%llx answered with an error", ull(b.addr));
+  auto beat = record_beats_.find(b.addr);
+  if (beat == record_beats_.end()) {
+    log_.error("img: record write response at 0x%llx without its data beat", ull(b.addr));
     return;
   }
-  on_record(b.addr);
+  std::vector<uint8_t> bytes = beat->second;
+  record_beats_.erase(beat);
+  if (b.error) {
+    log_.info("record write at 0x%llx answered with an error", ull(b.addr));
+    on_record(b.addr, bytes.data(), true);
+    return;
+  }
+  uint8_t stored[kRecordBytes];
+  dram_.read(b.addr, stored, kRecordBytes);
+  on_record(b.addr, stored, false);
+}
+
+void Harness::r_beat(AxiPort& port, const Burst& b) {
+  notify("r", port, b, b.addr + uint64_t(b.done) * kBeatBytes);
 }
 
 void Harness::ar_accepted(AxiPort& port, const Burst& b) {
+  notify("ar", port, b, b.addr);
   if (!address_checks_) return;
   if (&port == &img_) {
     uint64_t end = setup_.desc_base + uint64_t(setup_.desc_size) * kDescBytes;
@@ -647,9 +711,7 @@ void Harness::ar_accepted(AxiPort& port, const Burst& b) {
   }
 }
 
-void Harness::on_record(uint64_t addr) {
-  uint8_t bytes[kRecordBytes];
-  dram_.read(addr, bytes, kRecordBytes);
+void Harness::on_record(uint64_t addr, const uint8_t* bytes, bool failed) {
   cbf::Record seen = cbf::unpack_record(bytes);
   cbf::RecordResult res;
   bool ok = model_.retire_next(&seen, &res);
@@ -662,11 +724,17 @@ void Harness::on_record(uint64_t addr) {
     return;
   }
   const cbf::Record& e = res.record;
-  log_.info("record %u: desc %u epoch %u seq %u angles %u status %s dropped 0x%x saturated %u cycles %u%s%s",
-            seen.ensemble, seen.desc_index, seen.epoch, seen.first_seq, seen.num_angles,
+  log_.info("record %u%s: desc %u epoch %u seq %u angles %u status %s dropped 0x%x saturated %u cycles %u%s%s",
+            seen.ensemble, failed ? " (write failed)" : "", seen.desc_index, seen.epoch, seen.first_seq, seen.num_angles,
             status_name(seen.status), seen.dropped_mask, seen.saturated, seen.cycles,
             res.note.empty() ? "" : ", model: ", res.note.c_str());
   if (addr != res.address) log_.error("record written at 0x%llx, expected 0x%llx", ull(addr), ull(res.address));
+  if (failed && res.written) {
+    log_.error("record of ensemble %u got an error response the model did not expect", e.ensemble);
+  }
+  if (!failed && !res.written) {
+    log_.error("record of ensemble %u written, the model expected its write to fail", e.ensemble);
+  }
   auto field = [this, &e](const char* name, uint64_t got, uint64_t want) {
     if (got != want) {
       log_.error("record of ensemble %u: %s %llu, expected %llu", e.ensemble, name, ull(got), ull(want));
@@ -696,7 +764,9 @@ void Harness::on_record(uint64_t addr) {
   r.record = seen;
   r.cycle = now_;
   r.image_checked = res.image_written;
+  r.write_failed = failed;
   records_.push_back(r);
+  if (failed) return;
 
   // Software reads the record and hands the entry back
   uint32_t index = uint32_t((addr - setup_.cpl_base) / kRecordBytes);

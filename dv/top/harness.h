@@ -39,6 +39,16 @@ struct RecordSeen {
   cbf::Record record;
   uint64_t cycle = 0;
   bool image_checked = false;
+  bool write_failed = false;  // answered with an error response, so never in memory
+};
+
+// Port events as a test may watch them: "aw", "w", "b", "ar", "r" (each read beat)
+struct PortEvent {
+  const char* kind;
+  bool rf;  // RF port, else image port
+  const Burst* burst;
+  uint64_t addr;  // beat address for "w" and "r", else the burst address
+  uint64_t cycle;
 };
 
 // Raised inside the test body when a wait can never end; caught at the body's top
@@ -80,7 +90,8 @@ class Harness : public AxiPort::Hooks {
   // What the test set out to provoke, checked on the records seen from `first` on
   void expect_statuses(size_t first, const std::vector<int>& statuses);
 
-  void core_reset(int cycles = 8);
+  // start_after: a frame with a start in the first frame-clock cycle after the release
+  void core_reset(int cycles = 8, bool start_after = false);
   void frame_reset(int frames = 6);
 
   // Registers whose value depends on clock-crossing timing after some event
@@ -108,6 +119,14 @@ class Harness : public AxiPort::Hooks {
   void set_final_checks(bool on) { final_checks_ = on; }
   void set_model_registers(bool on) { model_registers_ = on; }
   void note(const std::string& line) { notes_.push_back(line); }
+  void watch(std::function<void(const PortEvent&)> observer) { observer_ = std::move(observer); }
+  bool in_completion_ring(uint64_t addr) const { return in_cpl_ring(addr); }
+  // Descriptor index of the image holding addr, or -1
+  int image_owner(uint64_t addr) const {
+    const ImageRegion* r = region_of(addr);
+    return r ? int(r->desc_index) : -1;
+  }
+  uint64_t start_frame_cycle() const { return start_frame_cycle_; }
 
   // Simulator side
   void start(std::function<void(Harness&)> body);
@@ -124,6 +143,7 @@ class Harness : public AxiPort::Hooks {
   void w_written(AxiPort& port, const Burst& b, uint64_t addr, const uint8_t* bytes) override;
   void b_done(AxiPort& port, const Burst& b) override;
   void ar_accepted(AxiPort& port, const Burst& b) override;
+  void r_beat(AxiPort& port, const Burst& b) override;
 
  private:
   struct ImageRegion {
@@ -137,7 +157,8 @@ class Harness : public AxiPort::Hooks {
   void model_warnings(const char* where);
   void apb_done_write(uint32_t addr, uint32_t data, uint32_t strobe, bool slverr);
   uint32_t apb_done_read(uint32_t addr, uint32_t data, bool slverr, bool check);
-  void on_record(uint64_t addr);
+  void on_record(uint64_t addr, const uint8_t* bytes, bool failed);
+  void notify(const char* kind, AxiPort& port, const Burst& b, uint64_t addr);
   void check_image(const cbf::RecordResult& res, uint8_t status);
   void check_slots(const cbf::Record& r);
   void track_frame(bool valid, bool start);
@@ -198,6 +219,15 @@ class Harness : public AxiPort::Hooks {
   std::vector<RecordSeen> records_;
   std::set<uint32_t> unchecked_;
   std::vector<std::string> notes_;
+  std::function<void(const PortEvent&)> observer_;
+  bool hold_posts_ = false;
+  std::vector<std::pair<uint32_t, uint32_t>> held_posts_;
+  std::map<uint64_t, std::vector<uint8_t>> record_beats_;  // completion entry -> bytes as written
+
+  // Start frame planned for the first frame-clock cycle after a core reset
+  bool start_on_release_ = false;
+  uint64_t release_edge_ = 0;
+  uint64_t start_frame_cycle_ = 0;
 
   // Acquisition lengths as the frame side saw them, for the slot compare
   std::map<uint32_t, uint32_t> arm_length_;  // epoch -> length in effect

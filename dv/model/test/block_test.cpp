@@ -154,9 +154,15 @@ void test_registers() {
   b.apb_write(reg::kCtrl, reg::kCtrlArm | reg::kCtrlDisarm);
   CHECK_EQ(b.epoch(), 2);
   CHECK_EQ(b.apb_read(reg::kStatus).data & 3u, reg::kStatusArming);
+  // DISARM while arming waits for the arming and ends an empty epoch; ARM meanwhile is ignored
   b.apb_write(reg::kCtrl, reg::kCtrlDisarm);
+  CHECK_EQ(b.apb_read(reg::kStatus).data & 3u, reg::kStatusArming);
+  b.apb_write(reg::kCtrl, reg::kCtrlArm);
+  CHECK_EQ(b.epoch(), 2);
+  b.arm_done();
   CHECK_EQ(b.apb_read(reg::kStatus).data & 3u, 0);
   CHECK_EQ(b.apb_read(reg::kStatus).data >> 8, 2);
+  CHECK_EQ(b.apb_read(reg::kStatus).check_mask & 3u, 3u);
 
   // core reset restores everything
   b.core_reset();
@@ -415,6 +421,51 @@ void test_disarm_tail() {
   none.acquisitions(1);
   CHECK_EQ(none.record(0).record.epoch, 2);
   CHECK_EQ(none.b.slot_of(2, 0), 3);
+}
+
+// DISARM while arming: the epoch it ends is empty, and a descriptor queued meanwhile
+// starts the epoch after it
+void test_disarm_while_arming() {
+  Rig rig;
+  Block& b = rig.b;
+  rig.write(reg::kAcqLength, 1);
+  rig.arm();
+  rig.queue(plain(2, 0));
+  rig.acquisitions(2);
+  CHECK_EQ(b.records().size(), 1);
+
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlDisarm);
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  CHECK_EQ(b.epoch(), 2);
+  CHECK(b.arming());
+  rig.queue(plain(2, 1));
+  b.arm_done();
+  CHECK(!b.arming());
+  CHECK(!b.armed());
+  CHECK_EQ(rig.read(reg::kStatus) & 0xFF07u, 0x0200u);
+  b.frame(true, true, std::vector<int16_t>(128, 5).data());
+  CHECK_EQ(rig.read(reg::kCntIgnoredFrames), 1);
+  CHECK_EQ(b.records().size(), 1);
+
+  rig.arm();
+  rig.acquisitions(2);
+  CHECK_EQ(b.records().size(), 2);
+  CHECK_EQ(rig.record(1).record.epoch, 3);
+  CHECK_EQ(rig.record(1).record.first_seq, 0);
+  CHECK_EQ(rig.record(1).record.status, kStatusOk);
+  CHECK_EQ(b.slot_of(3, 0), 2);
+  CHECK_EQ(rig.read(reg::kCntDiscarded), 0);
+  CHECK_EQ(rig.read(reg::kCntAborted), 0);
+
+  // A start while arming completes it, and the pending DISARM then ignores the start
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlDisarm);
+  b.frame(true, true, std::vector<int16_t>(128, 5).data());
+  CHECK(!b.arming());
+  CHECK(!b.armed());
+  CHECK_EQ(rig.read(reg::kCntIgnoredFrames), 2);
+  CHECK_EQ(b.epoch(), 4);
 }
 
 // Descriptors applied only after their epoch ended, with the engine disabled meanwhile
@@ -721,6 +772,7 @@ void run_block_tests() {
   test_flat_ensemble();
   test_worked_example();
   test_disarm_tail();
+  test_disarm_while_arming();
   test_late_descriptors();
   test_ring_drops();
   test_descriptor_checks();

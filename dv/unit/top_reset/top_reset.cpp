@@ -1,4 +1,5 @@
-// Each reset alone in mid-traffic, then re-arming and a bit-exact ensemble
+// Each reset alone in mid-traffic, an access and a frame start in the first cycle after
+// each, then re-arming and a bit-exact ensemble
 
 #include "../../top/harness.cpp"
 
@@ -71,6 +72,26 @@ void top::test_main(Harness& h) {
   h.check_registers();
   h.arm();
   h.queue(params(h, 4, 512), false, 7);
+  h.acquire(4, length, 700, wave);
+  records += 1;
+  h.wait_records(records);
+  h.quiesce(2000);
+
+  // Core reset alone with the frame side idle. A frame with a start arrives in the first
+  // frame cycle after the reset ends and is not captured; the block then arms at once.
+  uint64_t writes = h.rf().write_bursts();
+  h.core_reset(6, true);
+  records = h.records().size();
+  h.idle_frames(8);
+  h.wait_frames();
+  if (h.start_frame_cycle() == 0) h.log().error("test: no start frame after the core reset");
+  h.log().info("start frame driven at core cycle %llu", (unsigned long long)h.start_frame_cycle());
+  h.configure(s);
+  h.quiesce(2000);
+  if (h.rf().write_bursts() != writes) h.log().error("capture wrote after a start seen while disarmed");
+  h.check_registers();
+  h.arm();
+  h.queue(params(h, 4, 512), false, 8);
   h.acquire(4, length, 700, wave);
   records += 1;
   h.wait_records(records);

@@ -1,0 +1,171 @@
+// Capture running at 20 kHz PRF through back-to-back 8-angle ensembles under random
+// backpressure: no acquisition dropped, images bit-exact, and per ensemble the cycles
+// per angle and the array's busy fraction against the sustained-input figures
+
+#include "../../top/harness.cpp"
+
+#include <verilated.h>
+
+const char* const top::kTestName = "top_stream";
+
+namespace {
+
+// Alternating large and small angles shortens the stalls at angle changes
+const double kAngles[8] = {-20.0, 20.0, -5.0, 5.0, -15.0, 15.0, -10.0, 10.0};
+
+constexpr int kLength = 2560;
+constexpr int kPeriod = 3125;  // frames per acquisition at 20 kHz
+constexpr double kMaxCyclesPerAngle = 22470.0;
+constexpr double kMinBusy = 0.90;
+constexpr double kCoreHz = 479.85e6;  // the testbench's core clock
+
+cbf::EnsembleParams stream_params(const top::Harness& h, int image) {
+  cbf::EnsembleParams p = top::default_params(8, h.image_address(image));
+  for (int a = 0; a < 8; a++) top::set_angle(p, a, kAngles[a]);
+  p.k = 4 << 12;  // 4.0
+  p.fnum = 16;    // 1.0
+  p.row_count = kLength;
+  p.out_shift = 4;
+  return p;
+}
+
+struct Perf {
+  uint32_t cycles, busy, starved, angles, stall_rows, stall_out;
+};
+
+Perf read_perf(top::Harness& h) {
+  using namespace cbf::reg;
+  return Perf{h.read(kPerfCycles, false), h.read(kPerfBusy, false), h.read(kPerfStarved, false),
+              h.read(kPerfAngles, false), h.read(kPerfStallRows, false), h.read(kPerfStallOut, false)};
+}
+
+std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
+std::string text(const char* format, ...) {
+  char line[512];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(line, sizeof(line), format, args);
+  va_end(args);
+  return line;
+}
+
+}  // namespace
+
+void top::test_main(Harness& h) {
+  // Three ensembles run over ten minutes at the full size, so it runs two unless
+  // +ensembles=N asks for more
+  const bool full = !h.small();
+  int ensembles = full ? 2 : 3;
+  const char* arg = Verilated::commandArgsPlusMatch("ensembles=");
+  if (arg && std::strlen(arg) > 11) ensembles = std::max(2, std::min(7, std::atoi(arg + 11)));
+  const uint64_t slot_bytes = 1ull << 20;
+  Setup s = h.standard_setup();
+  s.acq_length = uint32_t(kLength);
+
+  // Random stalls on every channel of both ports, never below what capture needs
+  for (AxiPort* port : {&h.rf(), &h.img()}) {
+    AxiKnobs& k = port->knobs();
+    k.awready_percent = int(h.rng().range(80, 95));
+    k.wready_percent = int(h.rng().range(80, 95));
+    k.arready_percent = int(h.rng().range(80, 95));
+    k.rvalid_percent = int(h.rng().range(80, 95));
+    k.bvalid_percent = int(h.rng().range(80, 95));
+    k.extra_max = 16;
+  }
+
+  // Port times: the last capture response of each slot and each record's data beat
+  std::map<int, uint64_t> slot_written;
+  std::vector<uint64_t> record_beat;
+  h.watch([&](const PortEvent& e) {
+    if (e.rf && std::strcmp(e.kind, "b") == 0 && e.burst->addr >= h.setup().acq_base) {
+      slot_written[int((e.burst->addr - h.setup().acq_base) / slot_bytes)] = e.cycle;
+    }
+    if (!e.rf && std::strcmp(e.kind, "w") == 0 && h.in_completion_ring(e.addr)) record_beat.push_back(e.cycle);
+  });
+
+  h.configure(s);
+  h.arm();
+  for (int e = 0; e < ensembles; e++) h.queue(stream_params(h, e), false, 0x5000u + uint32_t(e));
+  Waveform wave;
+  wave.amplitude = 2500;
+  wave.noise = 600;
+  h.acquire(8 * ensembles, kLength, kPeriod, wave);
+
+  // Counters are read as each record arrives. At the full size the next ensemble is
+  // still waiting for its last acquisition then, so the differences split by ensemble.
+  const uint32_t epoch = h.model().epoch();
+  Perf last = read_perf(h);
+  double worst_angle = 0, worst_busy = 1, busy_sum = 0, window_sum = 0;
+  for (int e = 0; e < ensembles; e++) {
+    h.wait_records(size_t(e + 1));
+    Perf now = read_perf(h);
+    const RecordSeen& r = h.records()[size_t(e)];
+    uint64_t ready = 0;
+    for (uint32_t a = 0; a < 8; a++) {
+      int slot = h.model().slot_of(epoch, uint32_t(8 * e) + a);
+      auto it = slot_written.find(slot);
+      if (slot < 0 || it == slot_written.end()) {
+        h.log().error("test: no capture response seen for angle %u of ensemble %d", a, e);
+        continue;
+      }
+      ready = std::max(ready, it->second);
+    }
+    if (record_beat.size() <= size_t(e) || record_beat[size_t(e)] <= ready) {
+      h.log().error("test: record %d has no data beat after its acquisitions were written", e);
+      last = now;
+      continue;
+    }
+
+    // From the ports: the last capture response of the ensemble to its record's data beat
+    double window = double(record_beat[size_t(e)] - ready);
+    double per_angle = window / 8.0;
+    uint32_t busy = now.busy - last.busy;
+    uint32_t active = (now.cycles - last.cycles) - (now.starved - last.starved);
+    double fraction = busy / window;
+    h.note(text("top_stream: ensemble %d: %.0f cycles per angle from the ports (record %.0f), busy %.1f%% of its "
+                "%.0f cycles (%.1f%% of the cycles not starved), %.2f GSPS",
+                e, per_angle, r.record.cycles / 8.0, 100.0 * fraction, window,
+                100.0 * busy / std::max(1u, active), 128.0 * kLength * kCoreHz / per_angle / 1e9));
+    h.log().info("ensemble %d: PERF cycles %u busy %u starved %u angles %u waiting for rows %u for output %u", e,
+                 now.cycles - last.cycles, busy, now.starved - last.starved, now.angles - last.angles,
+                 now.stall_rows - last.stall_rows, now.stall_out - last.stall_out);
+    if (now.angles - last.angles != 8) h.log().error("PERF_ANGLES moved by %u over ensemble %d", now.angles - last.angles, e);
+    if (busy > active) h.log().error("PERF_BUSY moved by %u, more than the %u cycles not starved", busy, active);
+    worst_angle = std::max(worst_angle, per_angle);
+    worst_busy = std::min(worst_busy, fraction);
+    busy_sum += busy;
+    window_sum += window;
+    last = now;
+  }
+
+  // No acquisition dropped, and every ensemble whole
+  h.quiesce();
+  h.check_registers();
+  using namespace cbf::reg;
+  uint32_t captured = h.read(kCntCaptured);
+  uint32_t dropped = h.read(kCntDropRing) + h.read(kCntDropFifo) + h.read(kCntWriteErr);
+  h.note(text("top_stream: %u acquisitions captured, %u dropped or failed, %zu records", captured, dropped,
+              h.records().size()));
+  if (captured != uint32_t(8 * ensembles) || dropped != 0) {
+    h.log().error("%u acquisitions captured and %u dropped, expected %d and 0", captured, dropped, 8 * ensembles);
+  }
+  h.expect_statuses(0, std::vector<int>(size_t(ensembles), cbf::kStatusOk));
+  for (const RecordSeen& r : h.records()) {
+    if (r.record.dropped_mask != 0 || !r.image_checked) {
+      h.log().error("ensemble %u: dropped mask 0x%x, image %s", r.record.ensemble, r.record.dropped_mask,
+                    r.image_checked ? "checked" : "not checked");
+    }
+  }
+
+  // The figures are those of the full build; the reduced build is slower by design
+  h.note(text("top_stream: worst %.0f cycles per angle (at most %.0f), busy at least %.1f%%, %.1f%% over all "
+              "ensembles (at least %.0f%%)%s",
+              worst_angle, kMaxCyclesPerAngle, 100.0 * worst_busy, 100.0 * busy_sum / std::max(1.0, window_sum),
+              100.0 * kMinBusy, full ? "" : "; not asserted at the reduced size"));
+  if (full) {
+    if (worst_angle > kMaxCyclesPerAngle) {
+      h.log().error("%.0f cycles per angle over an ensemble, above %.0f", worst_angle, kMaxCyclesPerAngle);
+    }
+    if (worst_busy < kMinBusy) h.log().error("array busy %.1f%% of an ensemble, below 90%%", 100.0 * worst_busy);
+  }
+}
