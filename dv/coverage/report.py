@@ -72,6 +72,44 @@ def read_exclusions(path):
     return exclusions, errors
 
 
+def read_plan(path):
+    """Cover point names from the first column of the plan's cover point table."""
+    names = []
+    errors = []
+    try:
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read().split("\n")
+    except OSError as error:
+        return names, [f"{path}: {error.strerror}"]
+    in_table = False
+    header = True
+    for row in text:
+        if row.strip().startswith(".. list-table::"):
+            in_table = False
+            header = True
+            continue
+        match = re.match(r"^\s*\* - (.*)$", row)
+        if not match:
+            continue
+        cell = match.group(1).strip()
+        if header:
+            header = False
+            in_table = cell == "Cover point"
+            continue
+        if in_table:
+            name = re.fullmatch(r"``(\w+)``", cell)
+            if name:
+                names.append(name.group(1))
+            else:
+                errors.append(f"{path}: cover point cell {cell!r} is not a ``name``")
+    if not names:
+        errors.append(f"{path}: no cover point table")
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    for name in duplicates:
+        errors.append(f"{path}: cover point {name} listed twice")
+    return names, errors
+
+
 def source_line(cache, name, number):
     if name not in cache:
         try:
@@ -91,11 +129,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("data", help="merged coverage data")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--plan", required=True, help="test plan with the cover point table")
     parser.add_argument("--missed", action="store_true", help="list every point never hit")
     args = parser.parse_args()
 
     points = read_points(args.data)
     exclusions, errors = read_exclusions(args.exclusions)
+    plan, plan_errors = read_plan(args.plan)
+    errors += plan_errors
     sources = {}
 
     # Lines and branches of the RTL, less the exclusions
@@ -176,9 +217,24 @@ def main():
     for rule in exclusions:
         print(f"  {rule['file']} ({rule['hits']}): {rule['reason']}")
 
-    # Cover points of the testbenches
-    cover_hit = sum(1 for count in cover_points.values() if count)
-    print(f"cover points: {cover_hit}/{len(cover_points)} hit")
+    # Cover points, each summed over its instances and builds
+    named = collections.defaultdict(lambda: [0, set()])
+    for key, count in cover_points.items():
+        named[key[4]][0] += count
+        named[key[4]][1].add(f"{key[0]}:{key[1]}")
+    cover_hit = sum(1 for count, _ in named.values() if count)
+    print(f"cover points: {cover_hit}/{len(named)} hit")
+    for name in sorted(named):
+        count, places = named[name]
+        state = "" if count else "  MISSED"
+        print(f"  {name:34} {count:10} {', '.join(sorted(places))}{state}")
+        if len(places) > 1:
+            errors.append(f"cover point {name} is declared in more than one place")
+    for name in plan:
+        if name not in named:
+            errors.append(f"cover point {name} of the test plan is not in the coverage data")
+    for name in sorted(set(named) - set(plan)):
+        errors.append(f"cover point {name} is not in the test plan")
 
     if args.missed:
         for name in sorted(lines):
@@ -188,8 +244,6 @@ def main():
             for key in sorted(k for k, count in branches[name].items() if not count):
                 print(f"missed branch {name}:{key[1]} {key[4]}: "
                       f"{source_line(sources, name, key[1]).strip()}")
-    for key in sorted(k for k, count in cover_points.items() if not count):
-        print(f"missed cover point {key[0]}:{key[1]} {key[4]}")
 
     for error in errors:
         print(f"ERROR {error}")
@@ -204,10 +258,10 @@ def main():
     never = [name for name, rule in unbuilt.items() if not rule]
     if never:
         misses.append(f"{len(never)} RTL files never simulated")
-    if not cover_points:
+    if not named:
         misses.append("no cover points declared")
-    elif cover_hit < len(cover_points):
-        misses.append(f"{len(cover_points) - cover_hit} cover points never hit")
+    elif cover_hit < len(named):
+        misses.append(f"{len(named) - cover_hit} cover points never hit")
     if misses:
         # Only the target missed: exit 3, so that it can be told from a broken run
         print("BELOW TARGET: " + ", ".join(misses))

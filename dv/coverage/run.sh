@@ -76,7 +76,8 @@ fi
 verilator_coverage --write "$build/merged.dat" "${data[@]}" || exit 1
 rm -rf "$build/annotated"
 verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" >/dev/null || exit 1
-python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt "$build/merged.dat"
+python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst \
+  "$build/merged.dat"
 rc=$?
 echo "annotated sources in $build/annotated"
 if [ $failed -ne 0 ]; then

@@ -1,0 +1,318 @@
+Colonia-BF verification plan
+============================
+
+The block counts as verified when every test below passes at its sizes and seeds,
+the coverage run reaches 90% of the RTL's lines and 90% of its branches (each
+exclusion carries its reason in the exclusion list), and every cover point of this
+plan has been hit at least once. The tests check results against the reference
+model bit for bit, and the RTL's own concurrent assertions run in every simulation.
+
+Cover points
+------------
+
+A cover point is a concurrent ``cover property`` in a checker that is bound to the
+RTL module it observes, so the RTL itself carries none of them. Every build of every
+test elaborates the checkers of the modules it contains, which means a point can be
+hit by a unit test as well as by a top-level test. The coverage report sums each
+point over its instances and builds, lists it with its count, and fails when a point
+of this table is missing from the coverage data or was never hit.
+
+The last column names the tests that hit the point in the coverage run. A point
+marked "none yet" is kept and reported as missed.
+
+Use cases
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Observes
+     - Hit by
+   * - ``compound_8_angles_backpressure``
+     - the last angle of an 8-angle ensemble is added in while the image write
+       channel is held
+     - none yet
+   * - ``single_angle``
+     - a band of a single surviving angle goes straight to the output stage
+     - ``compound``, ``datapath``, ``top_corners``, ``top_errors``, ``top_single``
+   * - ``descriptor_change``
+     - the next ensemble's first band comes from a descriptor with another ``K``,
+       ``FNUM``, ``T0``, grid, shift or angle 0
+     - ``datapath``, ``top_corners``, ``top_errors``, ``top_reset``, ``top_single``
+   * - ``ensembles_back_to_back``
+     - bands of two ensembles in different banks follow each other with no gap
+     - ``datapath``
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Observes
+     - Hit by
+   * - ``delay_before_time_zero``
+     - a serving slice's depth-0 delay is negative
+     - ``datapath``, ``interp_slice``, ``top_corners``
+   * - ``delay_past_acquisition``
+     - a serving slice's last-depth delay lies at or past the acquisition's length
+     - ``datapath``, ``interp_slice``, ``top_corners``, ``top_errors``
+   * - ``masked_element``
+     - a captured row with at least one channel masked
+     - ``capture``, ``top_corners``
+   * - ``one_element_row_zero``
+     - row 0 is built with a half-width of 0, so only offset 0 is weighted
+     - ``datapath``, ``delay_gen``, ``top_compound``, ``top_corners``, ``top_errors``,
+       ``top_reset``, ``top_single``, ``top_stream``
+   * - ``angle_change_buffer_full``
+     - the first band of a pass is prepared while the next pass's reads wait on a
+       full channel buffer
+     - ``sched``, ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
+       ``top_stream``
+   * - ``full_length_steep_angle``
+     - the last band of a 4,096-row image of a 4,096-sample acquisition is prepared
+       at an angle of 20 degrees or more either way
+     - ``top_corners``
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Observes
+     - Hit by
+   * - ``ring_full_drop``
+     - an acquisition start finds its slot still in use
+     - ``capture_writer``, ``top_errors``
+   * - ``fifo_overflow_in_acquisition``
+     - a full capture FIFO refuses a row after the first
+     - ``capture``, ``top_errors``
+   * - ``fifo_overflow_at_start``
+     - a full capture FIFO refuses the first row of an acquisition
+     - ``capture``
+   * - ``rf_write_error``
+     - an error response on the RF port's B channel
+     - ``capture_writer``, ``top_errors``
+   * - ``rf_read_error``
+     - an error response on the RF port's R channel
+     - ``sched``, ``top_errors``
+   * - ``img_write_error``
+     - an error response on the image port's B channel
+     - ``desc``, ``top_errors``
+   * - ``img_read_error``
+     - an error response on the image port's R channel (a descriptor read)
+     - ``desc``, ``top_errors``
+   * - ``desc_bad_count``
+     - a descriptor with ``NUM_ANGLES`` outside 1 to 32
+     - ``desc``
+   * - ``desc_invalid``
+     - a descriptor that fails one of the checks that lead to an ``INVALID`` record
+     - ``desc``, ``top_corners``, ``top_errors``
+   * - ``desc_span_rejected``
+     - a descriptor that fails the band span bound and no other check
+     - ``desc``, ``top_corners``
+   * - ``cpl_ring_full``
+     - no completion entry is free once the reserved records are counted
+     - ``desc``
+
+Resets
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Observes
+     - Hit by
+   * - ``core_reset_reads_outstanding``
+     - the core reset is asserted with RF read bursts outstanding
+     - ``top_reset``
+   * - ``core_reset_writes_outstanding``
+     - the core reset is asserted with RF write bursts outstanding
+     - ``capture_writer``
+   * - ``frame_reset_in_acquisition``
+     - the frame reset is asserted while an acquisition is open
+     - ``capture``, ``top_reset``
+   * - ``apb_after_core_reset``
+     - an APB access in the first core cycle after the core reset
+     - ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
+       ``top_single``, ``top_stream``
+   * - ``apb_after_frame_reset``
+     - an APB access in the first core cycle after the frame reset
+     - none yet
+   * - ``start_after_frame_reset``
+     - a frame with a start in the first frame cycle after the frame reset
+     - ``top_reset``
+
+Flow control
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Cover point
+     - Observes
+     - Hit by
+   * - ``window_read_waits``
+     - an RF read waits because it would pass released + 512
+     - ``sched``, ``window_ctrl``, ``top_compound``, ``top_corners``, ``top_errors``,
+       ``top_reset``, ``top_stream``
+   * - ``window_band_waits_rows``
+     - the next band waits because its highest position has not landed
+     - ``sched``, ``window_ctrl``, ``top_compound``, ``top_corners``, ``top_errors``,
+       ``top_reset``, ``top_single``, ``top_stream``
+   * - ``window_band_waits_queue``
+     - a landed band waits because four bands are in flight
+     - ``window_ctrl``
+   * - ``window_release_held``
+     - with no band in flight, released stops at landed below the next band's low
+     - ``sched``, ``window_ctrl``, ``top_corners``, ``top_single``
+   * - ``out_credits_exhausted``
+     - a band with its table ready waits because all four output band buffers are held
+     - ``sched``
+   * - ``rf_reads_at_limit``
+     - 32 RF read bursts are held
+     - ``sched``, ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
+       ``top_single``, ``top_stream``
+   * - ``rf_aw_backpressure``
+     - ``AWVALID`` without ``AWREADY`` on the RF port
+     - ``capture_writer``, ``top_compound``, ``top_corners``, ``top_errors``,
+       ``top_reset``, ``top_single``, ``top_stream``
+   * - ``rf_w_backpressure``
+     - ``WVALID`` without ``WREADY`` on the RF port
+     - ``capture_writer``, ``top_compound``, ``top_corners``, ``top_errors``,
+       ``top_reset``, ``top_single``, ``top_stream``
+   * - ``rf_ar_backpressure``
+     - ``ARVALID`` without ``ARREADY`` on the RF port
+     - ``sched``, ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
+       ``top_single``, ``top_stream``
+   * - ``img_aw_backpressure``
+     - ``AWVALID`` without ``AWREADY`` on the image port
+     - ``desc``, ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
+       ``top_single``, ``top_stream``
+   * - ``img_w_backpressure``
+     - ``WVALID`` without ``WREADY`` on the image port
+     - ``desc``, ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
+       ``top_single``, ``top_stream``
+   * - ``img_ar_backpressure``
+     - ``ARVALID`` without ``ARREADY`` on the image port
+     - ``desc``, ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
+       ``top_single``
+
+``RREADY`` and ``BREADY`` are held high while the core is out of reset, so the R and
+B channels cannot be held by the block and have no backpressure point.
+
+Tests
+-----
+
+Every test is self-checking and fails on the first mismatch or assertion. "Both"
+sizes means the reduced build (16 channels, 2 depths) and the full build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Test
+     - Sizes
+     - Checks
+   * - ``acq_ring``
+     - both
+     - slot ownership and status against a reference ring under random capture and
+       scheduler traffic
+   * - ``capture``
+     - both
+     - frame-domain capture against the model: framing, offset, mask, equalizer,
+       saturation, lost starts, the set crossing at arming and a frame reset alone
+   * - ``capture_writer``
+     - both
+     - the entry stream into slots through an AXI write memory with stalls and error
+       responses, with the real acquisition ring
+   * - ``chbuf``
+     - both
+     - landed beats and window reads against an array model
+   * - ``compound``
+     - both
+     - random role sequences against a behavioural accumulator
+   * - ``datapath``
+     - both
+     - the whole datapath bit-exact against the model, with the testbench as
+       scheduler, RF landing and image memory
+   * - ``delay_gen``
+     - both
+     - every base and ring entry of bands up to row 4,095, both banks, bands back
+       to back and with gaps
+   * - ``delay_sqrt``
+     - both
+     - every row with every offset for several ``K`` and random operands, with bias
+       and maximum error
+   * - ``desc``
+     - both
+     - descriptor engine and image port: checks, banks, epochs, record order and a
+       completion ring that fills up
+   * - ``interp_slice``
+     - both
+     - every slice and depth against the model's delay, filter and apodization
+   * - ``out``
+     - both
+     - pixels, image writes, credits, aborts and throughput under write backpressure
+   * - ``regs``
+     - both
+     - directed and random APB traffic, events and resets against a register model
+   * - ``sched``
+     - both
+     - the scheduler and acquisition ring with the testbench as descriptor engine,
+       capture, datapath and RF memory
+   * - ``sum_net``
+     - both
+     - random contributions and column tags against a direct sum
+   * - ``window_ctrl``
+     - both
+     - a random scheduler against unwrapped stream positions, including bands of the
+       largest span
+   * - ``top_compound``
+     - both
+     - 8-angle compounding at 20 kHz PRF under random backpressure, and ensembles
+       captured ahead, with throughput figures
+   * - ``top_stream``
+     - both
+     - back-to-back 8-angle ensembles at 20 kHz PRF under backpressure with no
+       acquisition dropped, and the sustained figures
+   * - ``top_single``
+     - both
+     - single-angle ensembles back to back, each with its own descriptor, and the
+       record interrupt
+   * - ``top_corners``
+     - small
+     - delays before time zero and past the acquisition, masked elements, a
+       one-element aperture, the band span bound, valid held high, epoch changes and
+       4,096-sample acquisitions at +-20 degrees
+   * - ``top_errors``
+     - small
+     - error responses on the RF and image ports, invalid descriptors, a capture FIFO
+       overflow, a full ring and a descriptor read error
+   * - ``top_abort``
+     - small
+     - the time from an RF read error or an image write error to the aborted record
+       and to the next ensemble's first band
+   * - ``top_cpl_error``
+     - small
+     - an error response on a completion record write, the halt and the resumed record
+   * - ``top_disarm``
+     - small
+     - ``CTRL.DISARM`` while arming, in mid-acquisition and between acquisitions
+   * - ``top_reset``
+     - small
+     - each reset alone in mid-traffic, re-arming, a bit-exact ensemble after each,
+       and accesses in the first cycle after each reset
+
+The coverage run leaves out the full-size builds of ``datapath``, ``top_compound``
+and ``top_single`` to save time, and every other test runs at its sizes and seeds.

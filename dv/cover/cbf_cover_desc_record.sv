@@ -1,0 +1,23 @@
+// Cover points of the completion records
+`ifndef CBF_COVER_DESC_RECORD_SV
+`define CBF_COVER_DESC_RECORD_SV
+
+module cbf_cover_desc_record (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_ring_full
+);
+
+  // Counting the reserved records, no completion entry is free
+  cpl_ring_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_ring_full);
+
+endmodule
+
+bind cbf_desc_record cbf_cover_desc_record u_cover_desc_record (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_ring_full(ring_ok && alloc_next == i_cpl_tail)
+);
+
+`endif

@@ -1,0 +1,44 @@
+// Cover points of an interpolation slice
+`ifndef CBF_COVER_INTERP_SLICE_SV
+`define CBF_COVER_INTERP_SLICE_SV
+
+module cbf_cover_interp_slice
+  import cbf_pkg::*;
+(
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input logic   i_active,
+    input delay_t i_delay_first,
+    input delay_t i_delay_last,
+    input len_t   i_length
+);
+
+  localparam int ROW_CMP_W = DELAY_W + 1;
+
+  typedef logic signed [ROW_CMP_W-1:0] row_cmp_t;
+
+  row_cmp_t last_row;
+
+  assign last_row = row_cmp_t'(i_delay_last) >>> DELAY_FRAC;
+
+  // A serving slice's depth-0 delay lies before time zero
+  delay_before_time_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_active && i_delay_first < 0);
+
+  // A serving slice's last-depth delay lies past the acquisition's last row
+  delay_past_acquisition :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_active && last_row >= row_cmp_t'({1'b0, i_length}));
+
+endmodule
+
+bind cbf_interp_slice cbf_cover_interp_slice u_cover_interp_slice (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_active     (i_valid && i_sel != COL_IDLE),
+    .i_delay_first(i_t16[0][i_sel==COL_HIGH]),
+    .i_delay_last (i_t16[NUM_DEPTHS-1][i_sel==COL_HIGH]),
+    .i_length     (i_length)
+);
+
+`endif
