@@ -238,10 +238,12 @@ module cbf_axi_img
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wvalid_r   <= 1'b0;
+      wlast_r    <= 1'b0;
       rec_held_r <= 1'b0;
     end else begin
       if (img_w_take || rec_w_load) begin
         wvalid_r <= 1'b1;
+        wlast_r  <= rec_w_load || i_img_w_last;
       end else if (i_wready) begin
         wvalid_r <= 1'b0;
       end
@@ -256,7 +258,6 @@ module cbf_axi_img
   always_ff @(posedge i_clk) begin
     if (img_w_take || rec_w_load) begin
       wdata_r <= rec_w_load ? rec_data_r : i_img_w_data;
-      wlast_r <= rec_w_load || i_img_w_last;
     end
   end
 
