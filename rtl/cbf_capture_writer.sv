@@ -486,12 +486,14 @@ module cbf_capture_writer
 
   // Assertions
 
-  function automatic int pend_total();
-    int total;
-    total = 0;
-    for (int t = 0; t < TRACKERS; t++) total += int'(trk_pend_r[t]);
-    return total;
-  endfunction
+  // A signal rather than a function of the trackers, so that the property reads
+  // its sampled value
+  int pend_total;
+
+  always_comb begin
+    pend_total = 0;
+    for (int t = 0; t < TRACKERS; t++) pend_total += int'(trk_pend_r[t]);
+  end
 
   // The entry stream follows the capture order
   a_entry_order :
@@ -517,7 +519,7 @@ module cbf_capture_writer
   a_tracker_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     trk_count_r <= (TRACK_W + 1)'(TRACKERS)
-    && pend_total() == int'(o_outstanding) + int'(resp_valid))
+    && pend_total == int'(o_outstanding) + int'(resp_valid))
   else $error("cbf_capture_writer: tracker counts disagree with the bursts outstanding");
 
   a_response_owner :
