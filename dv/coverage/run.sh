@@ -10,8 +10,9 @@ rm -f "$build"/*/*/cov.*.dat "$build/merged.dat" "$build/runs.txt"
 
 # Tests named in COVERAGE_SKIP (as NAME@SIZE) are left out and reported. By default
 # these are the full-size builds of the datapath and the top level, which take most
-# of the run's time. Compared with the rest, they reached no further line or branch.
-skip=" ${COVERAGE_SKIP-datapath@full top_single@full top_compound@full} "
+# of the run's time. The first three reached no further line or branch than the
+# rest; the streaming test was not measured in coverage.
+skip=" ${COVERAGE_SKIP-datapath@full top_single@full top_compound@full top_stream@full} "
 
 # Builds, top level and full size first so that they overlap the many small ones
 targets=()
