@@ -33,7 +33,7 @@ Use cases
    * - ``compound_8_angles_backpressure``
      - the last angle of an 8-angle ensemble is added in while the image write
        channel is held
-     - none yet
+     - ``top_compound``
    * - ``single_angle``
      - a band of a single surviving angle goes straight to the output stage
      - ``compound``, ``datapath``, ``top_corners``, ``top_errors``, ``top_single``
@@ -147,7 +147,7 @@ Resets
        ``top_single``, ``top_stream``
    * - ``apb_after_frame_reset``
      - an APB access in the first core cycle after the frame reset
-     - none yet
+     - ``top_reset``
    * - ``start_after_frame_reset``
      - a frame with a start in the first frame cycle after the frame reset
      - ``top_reset``

@@ -21,6 +21,10 @@ constexpr int kNumSlots = 64;
 constexpr int kDescBytes = 512;
 constexpr int kRecordBytes = 64;
 
+// Clock periods of tb_top_harness.sv in simulator time units
+constexpr int64_t kCorePeriod = 2 * 1042;
+constexpr int64_t kFramePeriod = 2 * 8000;
+
 unsigned long long ull(uint64_t v) { return static_cast<unsigned long long>(v); }
 
 const char* status_name(unsigned s) {
@@ -444,21 +448,39 @@ void Harness::core_reset(int cycles, bool start_after) {
 }
 
 void Harness::frame_reset(int frames) {
+  // The access after the reset goes out on the core edge that first samples the release.
+  // A release too close to a core edge to tell which one samples it gets one more reset frame.
+  int length = frames;
+  uint64_t release_frame = frame_edges_ + uint64_t(length) + 1;
+  uint64_t release_core = 0;
+  bool known = first_core_edge_after(release_frame, &release_core);
+  if (!known) {
+    length++;
+    release_frame++;
+    known = first_core_edge_after(release_frame, &release_core);
+    log_.info("frame reset stretched to %d frames, the release after %d is too close to a core edge", length,
+              frames);
+  }
+  if (!known) {
+    log_.error("harness: frame clock phase unknown at the frame reset (%lld to %lld after core cycle %llu)",
+               static_cast<long long>(phase_low_), static_cast<long long>(phase_high_), ull(frame_edge_core_));
+  }
+
   frames_.clear();
   Segment reset;
   reset.kind = Segment::Kind::kReset;
-  reset.frames = frames;
+  reset.frames = length;
   reset.start_in_fill = true;  // frames arriving during the reset are ignored
   frames_.append(reset);
   idle_frames(3, true, true);  // a start in the first frame after the reset, while disarmed
+
   // Record hand-backs wait, so the APB port is free when the reset ends
-  uint64_t before = frame_release_count_;
   hold_posts_ = true;
   apb_.set_gap_max(0);
-  wait_until("frame reset", 100000, [this, before] { return frame_release_count_ > before; });
+  wait_until("frame reset", 100000, [this, release_core] { return now_ + 1 >= release_core; });
   if (!apb_.idle()) log_.error("test: APB busy at the end of the frame reset");
 
-  // The setup phase goes out in the first core cycle after the frame reset ended
+  // Setup phase on the first core edge that sees the reset released
   uint64_t release = now_;
   uint64_t completed = 0;
   bool done = false;
@@ -476,9 +498,30 @@ void Harness::frame_reset(int frames) {
   for (const auto& [addr, data] : held_posts_) post_write(addr, data);
   held_posts_.clear();
   if (completed != release + 2) {
-    log_.error("first access after frame reset completed %llu cycles after the release, expected 2",
+    log_.error("first access after frame reset completed %llu cycles after it was driven, expected 2",
                ull(completed - release));
   }
+
+  // The release edge falls after core edge `release`, or on it when the two clocks tie
+  if (released_frame_ != release_frame) {
+    log_.error("harness: frame reset released by frame edge %llu, expected %llu", ull(released_frame_),
+               ull(release_frame));
+  } else if (released_core_ + 1 < release || released_core_ > release) {
+    log_.error("harness: frame reset released after core cycle %llu, the access was timed for %llu",
+               ull(released_core_), ull(release));
+  }
+}
+
+// First core edge that samples what frame edge number `frame_edge` drives, when the
+// phase between the clocks is known to within one core cycle
+bool Harness::first_core_edge_after(uint64_t frame_edge, uint64_t* core_edge) const {
+  if (frame_edges_ == 0 || frame_edge < frame_edges_) return false;
+  int64_t ahead = kFramePeriod * int64_t(frame_edge - frame_edges_);
+  // A frame edge that ties with a core edge is sampled by the next one
+  uint64_t first = frame_edge_core_ + uint64_t((phase_low_ + ahead) / kCorePeriod) + 1;
+  uint64_t last = frame_edge_core_ + uint64_t((phase_high_ + ahead) / kCorePeriod) + 1;
+  *core_edge = first;
+  return first == last;
 }
 
 // Simulator side
@@ -533,10 +576,23 @@ int Harness::core_cycle(const uint32_t* apb_out, const AxiOut& rf, const AxiOut&
 }
 
 Frame Harness::frame_cycle() {
-  if (frame_release_pending_) {
-    frame_release_pending_ = false;
-    frame_release_count_++;
+  // This edge lies after core edge now_ and no later than the next one. A tie can go either
+  // way, so both ends are kept. Should the clocks ever disagree with the periods, the phase
+  // starts over, and the checks in frame_reset() catch a wrong estimate.
+  int64_t low = 0;
+  int64_t high = kCorePeriod;
+  if (frame_edges_ > 0) {
+    int64_t moved = kFramePeriod - kCorePeriod * int64_t(now_ - frame_edge_core_);
+    if (phase_low_ + moved <= high && phase_high_ + moved >= low) {
+      low = std::max(low, phase_low_ + moved);
+      high = std::min(high, phase_high_ + moved);
+    }
   }
+  frame_edges_++;
+  frame_edge_core_ = now_;
+  phase_low_ = low;
+  phase_high_ = high;
+
   Frame f = frames_.next();
   // A frame edge lies between core edges now_ and now_ + 1, and the next one 7.7 core
   // cycles later, so that next edge is the first after the release edge
@@ -557,7 +613,8 @@ Frame Harness::frame_cycle() {
   }
   if (frame_rst_driven_) {
     frame_rst_driven_ = false;
-    frame_release_pending_ = true;
+    released_frame_ = frame_edges_;
+    released_core_ = now_;
   }
   model_.frame(f.valid, f.start, frames_.data());
   model_warnings("frame");

@@ -165,6 +165,7 @@ class Harness : public AxiPort::Hooks {
   bool in_cpl_ring(uint64_t addr) const;
   const ImageRegion* region_of(uint64_t addr) const;
   bool quiet() const;
+  bool first_core_edge_after(uint64_t frame_edge, uint64_t* core_edge) const;
   uint64_t progress() const;
   std::vector<uint32_t> register_list() const;
   void summary();
@@ -191,9 +192,16 @@ class Harness : public AxiPort::Hooks {
   bool irq_level_ = false;
   bool irq_reset_reported_ = false;
   bool frame_rst_driven_ = false;
-  bool frame_release_pending_ = false;
-  uint64_t frame_release_count_ = 0;
   uint64_t last_frame_cycle_ = 0;
+
+  // Frame-clock edges placed on the core clock. The last edge lies between phase_low_ and
+  // phase_high_ time units after core edge frame_edge_core_.
+  uint64_t frame_edges_ = 0;
+  uint64_t frame_edge_core_ = 0;
+  int64_t phase_low_ = 0;
+  int64_t phase_high_ = 0;
+  uint64_t released_frame_ = 0;  // frame edge that last ended a frame reset
+  uint64_t released_core_ = 0;   // now_ when it was driven
 
   std::function<bool()> wake_;
   uint64_t deadline_ = 0;

@@ -54,12 +54,38 @@ void top::test_main(Harness& h) {
   const int ahead = h.small() ? 2 : 1;
   const int angles = 8 * ahead;
 
+  // Image writes of each descriptor; only the last angle of a tile produces them
+  std::vector<int> image_bursts(size_t(s.desc_size), 0);
+  h.watch([&h, &image_bursts](const PortEvent& e) {
+    if (e.rf || std::strcmp(e.kind, "aw") != 0) return;
+    int owner = h.image_owner(e.addr);
+    if (owner >= 0) image_bursts[size_t(owner)]++;
+  });
+
   // Streaming at 20 kHz PRF
   Waveform wave;
   wave.amplitude = 2500;
   wave.noise = 600;
-  for (int e = 0; e < streamed; e++) h.queue(compound_params(h, e, rows), false, uint32_t(e));
+  std::vector<uint16_t> streamed_index;
+  for (int e = 0; e < streamed; e++) {
+    streamed_index.push_back(h.queue(compound_params(h, e, rows), false, uint32_t(e)));
+  }
   h.acquire(8 * streamed, length, 3125, wave);
+
+  // Random WREADY never holds the output stage at the reduced size, because a band is a
+  // single beat that the image port takes in while the next band is still being formed.
+  // WREADY is held low for a while once the last angle of each streamed ensemble starts
+  // writing, so later beats of that angle wait in the output stage as its bands go on.
+  const uint64_t hold = 400;
+  for (uint16_t index : streamed_index) {
+    h.wait_until("image writes of the last angle", 4'000'000,
+                 [&image_bursts, index] { return image_bursts[index] > 0; });
+    AxiKnobs& knobs = h.img().knobs();
+    int wready = knobs.wready_percent;
+    knobs.wready_percent = 0;
+    h.wait_cycles(hold);
+    knobs.wready_percent = wready;
+  }
   h.wait_records(size_t(streamed));
   h.quiesce();
   h.check_registers();
