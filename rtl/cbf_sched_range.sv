@@ -184,10 +184,9 @@ module cbf_sched_range
   logic [DSQ_W-1:0] dsq_table[2][DSQ_ENTRIES];
 
   always_comb begin
+    dsq_table = '{default: '0};
     for (int b = 0; b < 2; b++) begin
-      for (int m = 0; m < DSQ_ENTRIES; m++) begin
-        dsq_table[b][m] = (m <= HALF_APERTURE) ? i_dsq[b][(m <= HALF_APERTURE) ? m : HALF_APERTURE] : '0;
-      end
+      for (int m = 0; m <= HALF_APERTURE; m++) dsq_table[b][m] = i_dsq[b][m];
     end
   end
 
