@@ -939,6 +939,12 @@ void Harness::summary() {
 
 // Descriptor helpers
 
+Perf read_perf(Harness& h) {
+  using namespace cbf::reg;
+  return Perf{h.read(kPerfCycles, false), h.read(kPerfBusy, false), h.read(kPerfStarved, false),
+              h.read(kPerfAngles, false), h.read(kPerfStallRows, false), h.read(kPerfStallOut, false)};
+}
+
 cbf::EnsembleParams default_params(int num_angles, uint64_t image_base) {
   cbf::EnsembleParams p{};
   p.num_angles = num_angles;

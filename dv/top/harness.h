@@ -257,6 +257,12 @@ void test_main(Harness& h);
 // Interpolation and equalizer file named on the command line
 const std::string& coefficient_file();
 
+// Performance counters, read without checking against the model
+struct Perf {
+  uint32_t cycles, busy, starved, angles, stall_rows, stall_out;
+};
+Perf read_perf(Harness& h);
+
 // Helpers for descriptors
 cbf::EnsembleParams default_params(int num_angles, uint64_t image_base);
 void set_angle(cbf::EnsembleParams& p, int angle, double degrees);

@@ -19,16 +19,6 @@ cbf::EnsembleParams compound_params(const top::Harness& h, int image, int rows) 
   return p;
 }
 
-struct Perf {
-  uint32_t cycles, busy, starved, angles, stall_rows, stall_out;
-};
-
-Perf read_perf(top::Harness& h) {
-  using namespace cbf::reg;
-  return Perf{h.read(kPerfCycles, false), h.read(kPerfBusy, false), h.read(kPerfStarved, false),
-              h.read(kPerfAngles, false), h.read(kPerfStallRows, false), h.read(kPerfStallOut, false)};
-}
-
 std::string format(const char* f, double a, double b = 0, double c = 0, double d = 0) {
   char text[256];
   std::snprintf(text, sizeof(text), f, a, b, c, d);
@@ -89,7 +79,7 @@ void top::test_main(Harness& h) {
   h.wait_records(size_t(streamed));
   h.quiesce();
   h.check_registers();
-  Perf stream = read_perf(h);
+  top::Perf stream = top::read_perf(h);
 
   // Beamformer-bound: ensembles captured ahead, then the engine is enabled
   h.set_enable(false);
@@ -97,12 +87,12 @@ void top::test_main(Harness& h) {
   h.acquire(angles, length, length + 40, wave);
   h.wait_frames();
   h.quiesce(2000);
-  Perf before = read_perf(h);
+  top::Perf before = top::read_perf(h);
   uint64_t start = h.cycle();
   h.set_enable(true);
   h.wait_records(size_t(streamed + ahead));
   uint64_t elapsed = h.cycle() - start;
-  Perf after = read_perf(h);
+  top::Perf after = top::read_perf(h);
 
   // Figures
   const auto& rec = h.records();

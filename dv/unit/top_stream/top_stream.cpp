@@ -29,16 +29,6 @@ cbf::EnsembleParams stream_params(const top::Harness& h, int image) {
   return p;
 }
 
-struct Perf {
-  uint32_t cycles, busy, starved, angles, stall_rows, stall_out;
-};
-
-Perf read_perf(top::Harness& h) {
-  using namespace cbf::reg;
-  return Perf{h.read(kPerfCycles, false), h.read(kPerfBusy, false), h.read(kPerfStarved, false),
-              h.read(kPerfAngles, false), h.read(kPerfStallRows, false), h.read(kPerfStallOut, false)};
-}
-
 std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
 std::string text(const char* format, ...) {
   char line[512];
@@ -94,11 +84,11 @@ void top::test_main(Harness& h) {
   // Counters are read as each record arrives. At the full size the next ensemble is
   // still waiting for its last acquisition then, so the differences split by ensemble.
   const uint32_t epoch = h.model().epoch();
-  Perf last = read_perf(h);
+  top::Perf last = top::read_perf(h);
   double worst_angle = 0, worst_busy = 1, busy_sum = 0, window_sum = 0;
   for (int e = 0; e < ensembles; e++) {
     h.wait_records(size_t(e + 1));
-    Perf now = read_perf(h);
+    top::Perf now = top::read_perf(h);
     const RecordSeen& r = h.records()[size_t(e)];
     uint64_t ready = 0;
     for (uint32_t a = 0; a < 8; a++) {
