@@ -191,6 +191,26 @@ is set. Descriptors from the recorded tail on belong to the following epoch. The
 interpolation coefficients applied to an ensemble are those of the epoch that
 captured its acquisitions, so they always match the equalizer that filtered them.
 
+The block keeps the coefficients of two epochs. An epoch's set is in use from its
+arming until no ensemble can use it any more. That is the case once the engine has
+moved on to a later epoch, which it does at the epoch's recorded tail or as soon as
+every start of the epoch has been taken, and every ensemble served from the epoch
+has ended, with its record written or its record write failed. A ``CTRL.ARM``
+written while both sets are in use ends the current epoch as usual, but the arming
+waits, with ``STATUS.ARMING`` set, until one of the sets is free, and only then
+takes the capture settings and coefficients from the registers and sends them to
+the frame domain. This is usually the older set, but the set of the epoch that the
+``ARM`` ended can be free first when that epoch served no ensemble. The epoch
+number in ``STATUS`` advances when the arming is sent. Valid frames during the
+wait, starts included, are ignored and counted in ``CNT_IGNORED_FRAMES``. Software
+must not write the shadowed registers while ``STATUS.ARMING`` is set. The wait ends
+once the older epoch's queued ensembles have been processed, which needs the engine
+enabled and not halted and a free entry in the completion ring for each of them. A
+``CTRL.DISARM`` during the wait is held like any ``DISARM`` while arming, so the
+new epoch starts and ends right after the wait. A frame-domain reset during the
+wait cancels the arming: ``STATUS.ARMING`` clears, no epoch starts, and software
+arms again. A ``CTRL.ARM`` during the wait is ignored.
+
 Example: descriptor A has 8 angles and the transmit sequence stops after 12
 acquisitions. Software queues B and C (8 angles each) and then re-arms, which ends
 the epoch with ``T`` = 12. A takes numbers 0 to 7. B takes 8 to
@@ -245,7 +265,7 @@ The image of an ensemble has ``R`` rows (``ROW_COUNT``) of 128 columns, from row
 lies under element ``c``. For each pixel and each angle, element ``e`` contributes
 when its offset ``d = e - c`` lies in -32 to 31 and inside the aperture of row
 ``r``. The contribution is the acquisition sampled at the delay of the numeric
-contract below, interpolated by the phase's 4-tap filter and weighted by the
+contract below, interpolated by the phase's 8-tap filter and weighted by the
 stretched window. The pixel is the sum over elements and over the angles not
 dropped, rounded, shifted and saturated to 16 bits.
 
@@ -371,12 +391,12 @@ applies:
 Band span. For angle ``a`` let ``TXS_a = 7 C + 127 |S|`` in Q.23 (with ``C`` and
 ``S`` as in the numeric contract; ``NUM_DEPTHS - 1`` and ``NUM_CHANNELS - 1`` in
 the reduced build) and ``TX_ROWS = ceil(max_a TXS_a / 2^23)``. The descriptor is
-accepted when ``TX_ROWS + 12 <= 512`` and
-``K <= (500 - TX_ROWS) * FNUM * 32`` (codes as integers). This bounds every band's
+accepted when ``TX_ROWS + 16 <= 512`` and
+``K <= (496 - TX_ROWS) * FNUM * 32`` (codes as integers). This bounds every band's
 span, from its lowest needed row to the end of the 4-row group holding its highest,
 to 512 rows (``8 K / F`` rows for the receive spread, ``(NUM_DEPTHS - 1) / 2`` for
-the rows, and 8 for rounding, taps and alignment). At ``K`` = 4, ``FNUM`` = 1 and
-20 degrees the bound is 221 rows.
+the rows, and 12 for rounding, the eight taps and alignment). At ``K`` = 4, ``FNUM`` = 1 and
+20 degrees the bound is 225 rows.
 
 Completion record
 -----------------
@@ -482,7 +502,7 @@ register is ignored without error. Reserved bits read 0.
    * - 0x000
      - ``ID``
      - RO
-     - 0xCBF0_0100
+     - 0xCBF0_0200
      - block identifier and version
    * - 0x004
      - ``PARAM``
@@ -499,9 +519,9 @@ register is ignored without error. Reserved bits read 0.
      - ``STATUS``
      - RO
      - 0
-     - [0] ``ARMED``; [1] ``ARMING`` (set sent, not yet in effect); [2] ``HALTED``;
-       [5:3] ``HALT_CAUSE`` (1 bad count, 2 descriptor read error); [6] ``BUSY``
-       (an ensemble is running); [15:8] epoch
+     - [0] ``ARMED``; [1] ``ARMING`` (an arming waits for a coefficient set or is
+       not yet in effect); [2] ``HALTED``; [5:3] ``HALT_CAUSE`` (1 bad count,
+       2 descriptor read error); [6] ``BUSY`` (an ensemble is running); [15:8] epoch
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -659,11 +679,12 @@ register is ignored without error. Reserved bits read 0.
      - RW
      - 1024, 0, 0
      - [11:0] equalizer ``c0``, ``c1``, ``c2``, signed Q1.10
-   * - 0x400 + 16p + 4j
+   * - 0x400 + 32p + 4j
      - ``INTERP_COEF[p][j]``
      - RW
      - 0
-     - [11:0] tap ``j`` (row ``n - 1 + j``) of phase ``p``, signed Q1.10
+     - [11:0] ``H[p][j]``, tap ``j`` (row ``n - 3 + j``) of phase ``p`` = 0 to 32,
+       signed Q1.10
 
 Counters are 32 bits and wrap. A read returns the value before any increment in the
 same cycle. ``ACQ_LENGTH``, ``OFFSET``, ``MASK``, ``EQ_COEF`` and ``INTERP_COEF`` are
@@ -765,11 +786,15 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
      - ``rx8 = (isqrt(4 X) + 1) >> 1``, the square root rounded half up
      - unsigned Q12.8, 20 bits
    * - total
-     - ``t16 = (tx8 - T0 + 8 + rx8) >>> 4``
-     - signed Q.4, 19 bits
+     - ``t64 = (tx8 - T0 + 2 + rx8) >>> 2``
+     - signed Q.6, 21 bits
    * - address and phase
-     - ``n = t16 >>> 4``, ``phase = t16 & 15``
-     - signed row, 4 bits
+     - ``n = t64 >>> 6``, ``phase = t64 & 63``
+     - signed row, 6 bits
+   * - coefficients
+     - ``h[phase][j] = H[phase][j]`` for ``phase`` up to 32, else
+       ``H[64 - phase][7 - j]``
+     - signed Q1.10
    * - half-width
      - ``M = `` number of ``m`` in 1..32 with ``THR[m] <= r``
      - 0 to 32
@@ -780,21 +805,21 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
      - ``w = window[idx]`` when ``|d| <= M``, else 0
      - unsigned 10 bits
    * - taps
-     - ``s_j`` = sample of row ``n - 1 + j`` (j = 0..3), or 0 when that row is
+     - ``s_j`` = sample of row ``n - 3 + j`` (j = 0..7), or 0 when that row is
        outside ``[0, L)``
      - signed 14 bits
    * - products
      - ``q_j = (s_j * h[phase][j] + 2^5) >>> 6``
      - signed 20 bits, Q.4
    * - interpolated sample
-     - ``y = (q_0 + q_1 + q_2 + q_3 + 2^3) >>> 4``
-     - signed 18 bits
+     - ``y = (q_0 + q_1 + ... + q_7 + 2^3) >>> 4``
+     - signed 19 bits
    * - contribution
      - ``a = (y * w + 2^8) >>> 9``
-     - signed 18 bits
+     - signed 19 bits
    * - column sum
      - ``A = sum of a`` over the elements of the pixel
-     - signed 24 bits
+     - signed 25 bits
    * - compound sum
      - ``P = sum of A`` over the angles not dropped
      - signed 32 bits
@@ -802,6 +827,12 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
      - ``sat16((P + R) >>> OUT_SHIFT)``, ``R = 2^(OUT_SHIFT - 1)`` or 0 when the
        shift is 0; each saturated pixel counted
      - signed 16 bits
+
+The filter has 64 phases of 8 taps, and only phases 0 to 32 are stored. Phase
+``p`` above 32 is phase ``64 - p`` mirrored in time: the same taps in reverse order.
+A fractional-delay filter designed for a symmetric pulse has that symmetry, so
+nothing is lost. The taps of phase 0 (``j`` = 3 is row ``n``) and of phase 32 are
+used as written.
 
 In the reduced build the aperture is ``NUM_CHANNELS / 2`` = 8 elements: offsets run
 from -4 to 3, ``THR``, ``DSQ`` and the half-width count use ``m`` = 1 to 4, ``c_ref``
@@ -811,9 +842,11 @@ is 15 for a negative sine, and every other step is unchanged (the window still h
 ``L`` is the length recorded with the angle's acquisition. The checks on the
 descriptor keep every intermediate inside its format: ``tx`` stays below 3,064
 samples, ``|T0|`` below 4,096, and the column and compound sums cannot overflow
-(64 contributions of at most 2^17, 32 angles). Row 0 has ``M`` = 0, so only the
+(64 contributions of at most 2^18, 32 angles). Row 0 has ``M`` = 0, so only the
 element under the column contributes (a one-element aperture). A delay before time
-zero or past the acquisition reads zero taps and contributes nothing. Masked
+zero or past the acquisition reads zero taps and contributes nothing: that is a
+delay with ``n + 4 < 0`` or ``n - 3 >= L``. Nearer the edges, the taps inside the
+acquisition still count. Masked
 channels read zero from capture on.
 
 Settled cases
@@ -834,6 +867,10 @@ Settled cases
        epoch. ``STATUS.ARMING`` stays set until the frame domain has disarmed
        again, so an ``ARM`` or ``DISARM`` in between is ignored. With no start
        while ``STATUS.ARMING`` is set, the epoch is empty (``T`` = 0)
+   * - frame-domain reset while an arming waits for a coefficient set
+     - the arming is canceled if it still waits when the core side has taken the
+       last row from before the reset. An arming whose wait ends earlier goes
+       ahead, and capture arms once the frame domain is out of reset.
    * - saturation count of an aborted ensemble
      - pixels of bands dropped after the abort may or may not be counted, in the
        record and in ``CNT_OUT_SAT``

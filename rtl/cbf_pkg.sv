@@ -46,9 +46,12 @@ package cbf_pkg;
   localparam int FETCH_ROWS = 4;  // rows per RF read burst
   localparam int WINDOW_TAPS = 64;  // apodization window entries
   localparam int WINDOW_IDX_W = $clog2(WINDOW_TAPS);
-  localparam int NUM_PHASES = 16;
+  localparam int NUM_PHASES = 64;
   localparam int PHASE_W = $clog2(NUM_PHASES);
-  localparam int NUM_TAPS = 4;
+  localparam int COEF_SETS = NUM_PHASES / 2 + 1;  // phases 0..32 stored, the rest mirrored
+  localparam int COEF_SET_W = $clog2(COEF_SETS);
+  localparam int NUM_TAPS = 8;
+  localparam int TAP_LEAD = NUM_TAPS / 2 - 1;  // taps before row n
   localparam int NUM_EQ_COEFS = 3;  // symmetric 5-tap equalizer
   localparam int TAG_W = 3;  // ensemble tag on every burst and band
 
@@ -63,13 +66,13 @@ package cbf_pkg;
   localparam int PROD_W = SAMPLE_W + COEF_W;  // 26: sample x coefficient
   localparam int PROD_SHIFT = 6;
   localparam int TAPQ_W = PROD_W - PROD_SHIFT;  // 20: rounded product, Q.4
-  localparam int FSUM_W = TAPQ_W + 2;  // 22: sum of four taps, Q.4
+  localparam int FSUM_W = TAPQ_W + $clog2(NUM_TAPS);  // 23: sum of eight taps, Q.4
   localparam int FSUM_SHIFT = 4;
-  localparam int INTERP_W = FSUM_W - FSUM_SHIFT;  // 18: interpolated sample
-  localparam int APROD_W = INTERP_W + APOD_W + 1;  // 29: times weight
+  localparam int INTERP_W = FSUM_W - FSUM_SHIFT;  // 19: interpolated sample
+  localparam int APROD_W = INTERP_W + APOD_W + 1;  // 30: times weight
   localparam int APOD_SHIFT = 9;
-  localparam int CONTRIB_W = 18;  // apodized contribution to the trees
-  localparam int TREE_W = 24;  // column sum of one angle
+  localparam int CONTRIB_W = 19;  // apodized contribution to the trees
+  localparam int TREE_W = 25;  // column sum of one angle
   localparam int ACC_W = 32;  // compound sum
   localparam int PIXEL_W = 16;  // beamformed output
   localparam int SHIFT_W = 4;  // output shift 0..15
@@ -90,9 +93,9 @@ package cbf_pkg;
   localparam int RXSQ_W = 40;  // unsigned Q24.16
   localparam int DSQ_W = 34;  // (m k)^2 table entry, Q18.16
   localparam int T0_W = 21;  // time zero, signed Q12.8
-  localparam int BASE_W = 23;  // tx8 - t0 + 8, signed Q.8
-  localparam int DELAY_FRAC = 4;  // total delay, signed Q.4
-  localparam int DELAY_W = 19;
+  localparam int BASE_W = 23;  // tx8 - t0 + 2, signed Q.8
+  localparam int DELAY_FRAC = PHASE_W;  // total delay, signed Q.6
+  localparam int DELAY_W = 21;
   localparam int TAPROW_W = DELAY_W - DELAY_FRAC;  // signed row of a tap
   localparam int THR_W = LEN_W;  // aperture threshold, integer row
   localparam int FK_W = 26;  // 4 F k, unsigned Q10.16
@@ -119,6 +122,7 @@ package cbf_pkg;
 
   // Fixed latencies between units
   localparam int CHBUF_RD_LAT = 2;  // read block to window data
+  localparam int INTERP_LATENCY = CHBUF_RD_LAT + 10;  // interpolation array, beat in to contributions out
   localparam int OUT_BUFFERS = 4;  // output band buffers, one credit each
 
   // APB
@@ -192,6 +196,7 @@ package cbf_pkg;
   typedef logic signed [BASE_W-1:0] base_t;
   typedef logic signed [DELAY_W-1:0] delay_t;
   typedef logic [PHASE_W-1:0] phase_t;
+  typedef coef_t [COEF_SETS-1:0][NUM_TAPS-1:0] coef_table_t;
   typedef logic signed [INTERP_W-1:0] interp_t;
   typedef logic signed [CONTRIB_W-1:0] contrib_t;
   typedef logic signed [TREE_W-1:0] tree_t;
@@ -208,7 +213,7 @@ package cbf_pkg;
     trig_t cos;
   } angle_t;
 
-  // Configuration bank: one applied descriptor plus the coefficients of its epoch
+  // Configuration bank: one applied descriptor and the coefficient set of its epoch
   typedef struct packed {
     logic [ANGLE_W:0] num_angles;
     angle_t [MAX_ANGLES-1:0] angle;
@@ -220,7 +225,7 @@ package cbf_pkg;
     shift_t out_shift;
     addr_t image_base;
     apod_t [WINDOW_TAPS-1:0] window;
-    coef_t [NUM_PHASES-1:0][NUM_TAPS-1:0] coef;
+    logic coef_set;  // epoch coefficient set of the ensemble
   } cfg_bank_t;
 
   // A band as issued by the scheduler; it travels with its data to the output
