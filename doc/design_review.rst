@@ -170,3 +170,79 @@ Noted, not a fault: at k of about 8.9 (7 MHz arrays at lambda pitch) and 20 degr
 angle and tile changes stall, by about 2,400 cycles per angle in ascending angle
 order and about 1,400 with alternating order. The interface specification describes
 the stall and the angle-order guidance.
+
+Interpolation redesign
+----------------------
+
+The change to 8 taps by 64 phases, the half coefficient table and the two kept
+coefficient sets was reviewed the same way before its RTL was written, against the
+specification and the change alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - Four descriptors queued, arming, re-arming after 12 starts, then a third
+       arming after 8 starts of the second epoch. The first epoch's set stays in
+       use until the engine passes that epoch's recorded tail, which lies after a
+       descriptor that belongs to the waiting third epoch, so the arming waits on
+       itself for ever.
+     - high
+     - A set is free once the engine has moved on to a later epoch (the recorded
+       tail or every start of the epoch taken) and every ensemble served from the
+       epoch has ended.
+     - ``desc`` unit test (an arming held until the older epoch's last record) and
+       ``top_epochs`` (three armings in a row); the four-descriptor pattern itself
+       is not written yet
+   * - 19
+     - The record write of the older epoch's last ensemble fails while an arming
+       waits. The record is never written, so the set never frees.
+     - high
+     - An ensemble ends when its record write completes, with or without error.
+     - not written yet
+   * - 20
+     - Coefficients written while an arming waits are taken at the end of the
+       wait, mixing two tables in one epoch.
+     - high
+     - Software must not write the shadowed registers while ``STATUS.ARMING`` is
+       set; the specification says so. A copy taken at the ``ARM`` write would cost
+       another 3,168 flops.
+     - not tested (a rule for software)
+   * - 21
+     - A frame-domain reset while an arming waits: the outcome is not defined.
+     - medium
+     - The reset cancels an arming that still waits; one whose wait has ended goes
+       ahead.
+     - ``desc`` unit test (a frame reset during the wait)
+   * - 22
+     - A ``DISARM`` during the wait, and a wait that cannot end because the engine
+       is disabled or halted or the completion ring is full.
+     - medium
+     - The ``DISARM`` is held as while arming, and the specification lists the
+       conditions for the wait to end.
+     - ``desc`` unit test (``DISARM`` during the wait)
+   * - 23
+     - The band-span example still quoted 221 rows, and the text said that a delay
+       before time zero reads zero taps, which is not true within the eight taps'
+       reach.
+     - low
+     - The example gives 225 rows, and the text names the rows that read nothing
+       (``n + 4 < 0`` or ``n - 3 >= L``).
+     - ``top_corners`` (delays before time zero and past the acquisition)
+   * - 24
+     - Software written for the old coefficient map cannot tell the new one.
+     - low
+     - The identifier's version is now 0x0200.
+     - ``regs`` unit test (the identifier)
+
+The review also recomputed the eight taps' reach against the 32-sample window at
+20 degrees, ``k`` = 4 and 8 and every accepted F-number (at most 15 samples from the
+lowest tap, against the 17 that the window always holds), the span rule's margins,
+the mirror rule at phases 0, 31 to 33 and 63, and every width of the contract, and
+found them correct.
