@@ -9,11 +9,21 @@ analytic plane-wave echo model with a 15.625 MHz Gaussian pulse at 60% bandwidth
 energy to error energy of at least 40 dB, for point targets and for speckle, and
 point-target lateral -6 dB widths within 5% of the reference.
 
-``make accuracy`` runs the hand-worked cases of the integer model
-(``dv/accuracy/test_fixed.py``) and then ``python3 dv/accuracy/budget.py``, which
-prints the tables below. It exits with code 3 when an image misses 40 dB and with 1
-when a width moves by more than 5%, a sample or pixel saturates, or the committed
-coefficient file differs from what its generator writes. It takes about 70 s on one core.
+The datapath interpolates with 8 taps and 64 phases, which departs from the 4-tap,
+16-phase filter of the requirements. With the 4-tap, 16-phase filter the image
+reaches only 29.9 to 33.4 dB, and with 8 taps and 64 phases it reaches 41.8 to
+44.3 dB in every configuration we measure (see the tables under Results and Choice
+of the filter).
+
+``make accuracy`` runs the test cases in ``dv/accuracy`` (among them the
+hand-worked cases of the integer model, ``test_fixed.py``) and then
+``python3 dv/accuracy/budget.py``, which prints every figure below. The budget
+exits with code 3 when an image of the 8 x 64 filter misses 40 dB, and with 1 when a
+width moves by more than 5%, a sample or pixel saturates, an intermediate leaves its
+format, or the committed coefficient file differs from what its generator writes.
+The other filters are measured for comparison, and their ratios never fail the run.
+The budget takes about 60 s on one core, and the whole target about 80 s. With the
+distribution's NumPy and SciPy packages they take about 90 s and two minutes.
 
 Models
 ------
@@ -29,34 +39,44 @@ its envelope is below -115 dB. Elements have no directivity and there is no
 attenuation. The RF of all angles is scaled together to a peak of 6,000 and
 rounded to 14 bits. The point scene is a 3 x 3 grid of equal targets at columns
 24, 64 and 104. The speckle scene has Gaussian-weighted scatterers at random
-positions, about half a scatterer per resolution cell. A denser field (five times
-as many) gave the same ratio to within 0.1 dB.
+positions, about half a scatterer per resolution cell. In a one-off run outside
+``make accuracy``, a field five times as dense gave the same ratio with eight
+angles and 0.3 dB more with one.
 
 The reference (``reference.py``) uses exact transmit and receive delays in double
 precision. It interpolates each channel's record by upsampling it 16 times through
 the FFT, with zeros around the record, and reading the fine grid with a 4-point
-Lagrange interpolator. This agrees with a direct sinc sum over the record to 95 dB
-or better, and the whole reference agrees with beamforming the exact continuous
-echo to 69.7 dB (75.9 dB before the RF is rounded to 14 bits). The aperture is the
-continuous rule ``|d| 4 F k <= r`` capped at offsets -32 to 31, and the window index
-is ``floor(32 (2u + 1) / (2M + 1))`` in floating point. Each contribution is
+Lagrange interpolator. In the same one-off run this agreed with a direct sinc sum
+over the record to about 95 dB. The budget prints how well the whole reference
+agrees with beamforming the exact continuous echo, 69.7 dB. The aperture is the
+continuous rule ``|d| 4 F k <= r`` capped at offsets -32 to 31, and the window
+index is ``floor(32 (2u + 1) / (2M + 1))`` in floating point. Each contribution is
 weighted by ``w / 512`` so that the reference has the scale of the datapath.
 
 The integer model (``fixed.py``) follows the numeric contract step by step in
 int64 NumPy, including the capture offset, mask and equalizer. It checks every
 intermediate against the width the contract gives it and raises an error when one
-leaves it, so a run also checks the widths. It was written from the contract, and
-its hand-worked cases come from the contract, not from the model.
+leaves it, so a run also checks the widths. The filter size is a parameter, so the
+same model runs the 6-tap and 4-tap filters of the comparison with the widths that
+follow from their size. Its hand-worked cases come from the contract, not from the
+model. They cover phase 0, phase 32, mirrored phases, the largest products and sums
+(eight taps of -8192 times -2048 give ``y`` = 2^17, which needs the 19 bits), and
+taps that reach before row 0 or past ``L``.
 
-The coefficient generator (``coefgen.py``) designs the 16 phase sets and the
-equalizer together. For a given equalizer the best phase sets follow from one
-weighted least-squares solve against the ideal fractional delay, so only ``c1``
-and ``c2`` are searched, and ``c0`` is set for unit gain at 15.625 MHz. The
-weight is the pulse power spectrum, and the error minimized is the image error of
-the next section at ``G`` = 2, close to what eight angles measure. The result is rounded to Q1.10 and refined by
-single-code steps while the error falls. The file starts with a comment line, then
-holds 16 lines of four taps (phase 0 first) and one line with ``c0 c1 c2``. It is
-regenerated with ``python3 dv/accuracy/coefgen.py -o dv/tests/cases/coef_15m625.txt``.
+The coefficient generator (``coefgen.py``) designs the stored phase sets and the
+equalizer together. Only phases 0 to 32 are free. Phase ``64 - p`` is phase ``p``
+with its taps reversed, and phase 32 is its own mirror, so its taps are designed in
+pairs. The mirror rule therefore holds exactly after rounding. For a given
+equalizer the best phase sets follow from one weighted least-squares solve against
+the ideal fractional delay, so only ``c1`` and ``c2`` are searched, and ``c0`` is
+set for unit gain at 15.625 MHz. That search has several local optima, up to 1.7 dB
+apart for the 6-tap filters, so it starts from the best four points of a coarse
+grid. The weight is the pulse power spectrum, and the error minimized is the image
+error of the next section at ``G`` = 2, close to what eight angles measure. The
+result is rounded to Q1.10 and refined by single-code steps while the error falls.
+The file starts with a comment line, then holds 33 lines of eight taps (``H[0]``
+first) and one line with ``c0 c1 c2``. It is regenerated with
+``python3 dv/accuracy/coefgen.py -o dv/tests/cases/coef_15m625.txt``.
 
 How the errors add up
 ---------------------
@@ -74,13 +94,17 @@ A focused point seen through 64 equal weights has ``G`` = 64. Plane-wave images
 are far from that, because each channel's echo also lands on an arc of pixels away
 from the scatterer, where the channels do not add coherently, and in speckle every
 pixel collects such arcs. We measure ``G`` between 0.98 and 1.07 for one angle and
-between 1.4 and 2.6 for eight angles. The earlier estimate of about 43 dB assumed
-that the changing part averages over the 64 channels of the aperture, and it does
-not. For example, rounding the delay to 1/16 sample costs 30.8 dB per channel. At
-``G`` = 64 that would be 49 dB, but at the measured ``G`` = 2.3 it is 34.5 dB.
+between 1.4 and 2.6 for eight angles. So the per-channel error does not average
+over the 64 channels of the aperture, and a one-angle image needs about 40 dB per
+channel. For example, rounding the delay to 1/16 sample costs 30.8 dB per channel.
+At ``G`` = 64 that would be 49 dB, but at the measured ``G`` = 2.3 it is 34.5 dB,
+and this term alone kept the 4-tap, 16-phase datapath below 35 dB.
 
-The formula predicts the measured ratios to within 0.5 dB in every configuration
-(see the results), so the budget below can be read term by term.
+The budget predicts every image from this formula, with the filter read at the
+phases and delay errors that the contract produces for sampled pixels of the image,
+plus the integer rounding. The prediction is within 0.4 dB of the measurement in
+every configuration and for every filter, so the budget below can be read term by
+term.
 
 Budget
 ------
@@ -88,7 +112,7 @@ Budget
 Ratios are signal to error in dB, for ``k`` = 4, ``F`` = 1, a Hann window and eight
 angles from -20 to +20 degrees. "One channel" and "common" are weighted by the
 pulse spectrum, and the image columns apply the formula with the ``G`` of each
-scene.
+scene. The filter rows leave out the delay rounding, which has rows of its own.
 
 .. list-table::
    :header-rows: 1
@@ -98,37 +122,52 @@ scene.
      - Common
      - Image, speckle
      - Image, point
-   * - 4-tap filter, phase by phase, no equalizer
-     - 30.4
-     - 31.9
-     - 31.2
-     - 31.3
-   * - 4-tap filter, joint for 64 channels, no equalizer
-     - 21.3
+   * - 8 x 64 filter, phase by phase, no equalizer
+     - 44.4
+     - 46.2
+     - 45.4
+     - 45.4
+   * - 8 x 64 filter, joint for 64 channels, no equalizer
+     - 37.1
+     - 59.9
+     - 40.7
+     - 41.1
+   * - 8 x 64 filter and equalizer, joint for 64 channels
+     - 45.2
+     - 61.4
+     - 48.8
+     - 49.1
+   * - 8 x 64 filter and equalizer, joint for ``G`` = 2 (shipped, 12-bit)
+     - 49.8
+     - 57.5
+     - 52.6
+     - 52.9
+   * - 12-bit coefficients (change from the float design)
+     - 63.3
+     - 78.9
+     - 66.9
+     - 67.2
+   * - 6-tap filter and equalizer, 12-bit (128 or 64 phases)
      - 44.8
-     - 24.9
-     - 25.3
-   * - 4-tap filter and equalizer, joint for 64 channels
-     - 33.9
-     - 50.0
-     - 37.4
-     - 37.8
-   * - 4-tap filter and equalizer, joint for ``G`` = 2 (shipped, 12-bit)
+     - 53.9
+     - 47.8
+     - 48.1
+   * - 4 x 16 filter and equalizer, 12-bit (former)
      - 36.9
      - 41.6
      - 39.0
      - 39.1
-   * - 12-bit coefficients (change from the float design)
-     - 65.3
-     - 74.2
-     - 68.3
-     - 68.6
-   * - Lagrange cubic, no equalizer (for contrast)
-     - 19.1
-     - 20.5
-     - 19.8
-     - 19.9
-   * - delay rounded to 1/16 sample
+   * - delay rounded to 1/64 sample
+     - 42.9
+     - 89.7
+     - 46.6
+     - 47.0
+   * - delay rounded to 1/128 sample
+     - 48.9
+     - 92.8
+     - 52.6
+     - 53.0
+   * - delay rounded to 1/16 sample (former)
      - 30.8
      - 66.9
      - 34.5
@@ -153,21 +192,32 @@ scene.
      - 95.2
      - 58.6
      - 59.0
-   * - total delay of the contract (all delay terms)
-     - 30.7
-     - 50.4
-     - 34.3
-     - 34.7
+   * - total delay ``t64`` of the contract (all delay terms)
+     - 41.9
+     - 50.2
+     - 44.8
+     - 45.1
+   * - total delay ``t128`` of the 6 x 128 filter
+     - 45.9
+     - 50.2
+     - 47.8
+     - 48.0
    * - 14-bit samples after the equalizer
      -
      -
-     - 77.2
-     - 70.6
+     - 76.6
+     - 70.0
    * - integer rounding in the sums and the output shift
      -
      -
-     - 70.2
+     - 70.1
      - 59.0
+
+With 8 taps the filter's own error is small (52.6 dB image-wide), and the delay
+rounding to 1/64 sample dominates. The 6-tap filters are the other way round. The
+equalizer acts on every phase set, so it lengthens the effective filter. The shipped
+design is 5.4 dB better per channel than the 8-tap filter designed phase by phase
+without one (49.8 against 44.4 dB).
 
 The delay errors behind these rows, in samples:
 
@@ -178,25 +228,29 @@ The delay errors behind these rows, in samples:
      - Mean
      - Largest
    * - receive, as the contract rounds it
-     - below 1/25,000
+     - below 1/30,000
      - 1/512
    * - receive, root truncated to 1/256
      - -1/512
      - 1/256
    * - receive, root truncated to 1/32
-     - -1/64
+     - -1/66
      - 1/32
    * - transmit (``tx8`` against the exact angle)
-     - below 1/25,000
+     - below 1/30,000
      - 1/490
-   * - total (``t16 / 16`` against the exact delay)
-     - +1/530
-     - 1/29
+   * - total (``t64 / 64`` against the exact delay)
+     - +1/512
+     - 1/85
+   * - total (``t128 / 128`` against the exact delay)
+     - +1/512
+     - 1/128
 
-The total delay is late by 1/512 on average because ``t16`` rounds a Q.8 value half
-up. That is a shared time shift of about 50 dB and does not matter. A root that
-truncates at 1/32 would shift every channel by -1/64 sample, a common error of 32
-dB, so the extra digits and the rounding in the contract are needed.
+The total delay is late by 1/512 on average because ``t64`` rounds a Q.8 value half
+up. That is a shared time shift, a common error of 50 dB, and it does not matter. A
+root that truncates at 1/32 would shift every channel by about -1/64 sample, a
+common error of 32 dB, so the extra digits and the rounding in the contract are
+needed.
 
 Results
 -------
@@ -204,7 +258,8 @@ Results
 Every configuration uses 128 columns by 512 rows from row 0, ``F`` = 1, ``T0`` = 0
 and an output shift chosen so that the reference peaks below 30,000. ``L`` is the
 acquisition length. Widths are in element pitches, for the target that differs
-most, and nothing saturated in any run.
+most. Nothing saturated in any run. The figures are those of the shipped 8 x 64
+filter and its coefficient file.
 
 .. list-table::
    :header-rows: 1
@@ -223,17 +278,17 @@ most, and nothing saturated in any run.
      - 8
      - 1,088
      - 4.1
-     - 33.5
-     - 33.4
-     - 1.231 / 1.235
-     - 0.38%
+     - 44.3
+     - 44.3
+     - 1.209 / 1.208
+     - 0.06%
    * - speckle
      - 4
      - 8
      - 1,088
      - 3.7
-     - 33.2
-     - 33.2
+     - 44.1
+     - 44.1
      -
      -
    * - point
@@ -241,17 +296,17 @@ most, and nothing saturated in any run.
      - 1
      - 1,088
      - 0.2
-     - 30.0
-     - 29.9
-     - 1.929 / 1.944
-     - 0.82%
+     - 41.7
+     - 41.8
+     - 2.017 / 2.020
+     - 0.13%
    * - speckle
      - 4
      - 1
      - 1,088
      - 0.3
-     - 30.2
-     - 30.3
+     - 41.9
+     - 41.9
      -
      -
    * - point
@@ -259,17 +314,17 @@ most, and nothing saturated in any run.
      - 8
      - 1,728
      - 3.5
-     - 33.0
-     - 32.8
-     - 1.010 / 1.013
-     - 0.37%
+     - 43.9
+     - 43.9
+     - 1.010 / 1.010
+     - 0.03%
    * - speckle
      - 8
      - 8
      - 1,728
      - 1.6
-     - 31.3
-     - 31.2
+     - 42.6
+     - 42.5
      -
      -
    * - point
@@ -277,46 +332,121 @@ most, and nothing saturated in any run.
      - 1
      - 1,728
      - 0.2
-     - 30.1
-     - 30.3
-     - 1.089 / 1.091
-     - 0.17%
+     - 41.6
+     - 41.9
+     - 1.067 / 1.069
+     - 0.16%
    * - speckle
      - 8
      - 1
      - 1,728
      - -0.1
-     - 29.8
-     - 30.3
+     - 41.4
+     - 41.8
      -
      -
 
 For ``k`` = 4 with eight angles the script also measures the steps one at a time,
 with float models of the datapath at the contract's delays. The delays alone give
-34.4 dB (speckle) and 34.7 dB (point), the filter alone 39.3 and 39.2 dB, both
-together 33.2 and 33.4 dB, and the integer rounding on top of them 67.0 and 59.7
+44.7 dB (speckle) and 45.1 dB (point), the filter alone 53.0 and 52.9 dB, both
+together 44.1 and 44.4 dB, and the integer rounding on top of them 66.0 and 59.2
 dB. Point targets show the rounding more, because most of their image is near zero
 and the output shift of 6 adds its rounding everywhere.
 
-Conclusion
-----------
+Choice of the filter
+--------------------
 
-The datapath as specified reaches 29.9 to 33.4 dB image-wide against the
-reference, not 40 dB. The widths pass with at most 0.82% change. The missed ratio
-is a listed known failure: the budget script exits with code 3 when the ratio is
-the only miss, ``make accuracy`` reports it as such, and any other failure still
-fails the target.
+The budget runs the same scenes through the integer model with three other
+filters, each designed by the same generator. The 6-tap filters read rows ``n - 2``
+to ``n + 3``, and 6 x 128 takes ``t128 = (tx8 - T0 + 1 + rx8) >>> 1`` with a 7-bit
+phase and 65 stored sets. Every other step is the one of the contract.
 
-The dominant term is the rounding of the delay to 1/16 sample, 34.5 dB image-wide
-on its own with eight angles and about 31 dB with one. The second is the 4-tap
-filter's own error, 39.0 dB with eight angles. Both are errors of each channel
-that the image does not average, and the equalizer cannot remove them because it
-only corrects what all channels share. Every other term (receive and transmit
-delays, 12-bit coefficients, 14-bit samples, integer rounding) is at 58 dB or
-better.
+.. list-table::
+   :header-rows: 1
 
-Meeting 40 dB needs about 40 dB per channel. ``python3 dv/accuracy/coefgen.py
---sizes`` designs other filter sizes with the same method:
+   * - Scene
+     - ``k``
+     - Angles
+     - 4 x 16 (dB)
+     - 6 x 64 (dB)
+     - 8 x 64 (dB)
+     - 6 x 128 (dB)
+   * - point
+     - 4
+     - 8
+     - 33.4
+     - 43.2
+     - 44.3
+     - 44.8
+   * - speckle
+     - 4
+     - 8
+     - 33.2
+     - 43.0
+     - 44.1
+     - 44.9
+   * - point
+     - 4
+     - 1
+     - 29.9
+     - 40.5
+     - 41.8
+     - 42.6
+   * - speckle
+     - 4
+     - 1
+     - 30.3
+     - 40.6
+     - 41.9
+     - 42.9
+   * - point
+     - 8
+     - 8
+     - 32.8
+     - 42.7
+     - 43.9
+     - 44.4
+   * - speckle
+     - 8
+     - 8
+     - 31.2
+     - 41.4
+     - 42.5
+     - 43.4
+   * - point
+     - 8
+     - 1
+     - 30.2
+     - 40.6
+     - 41.9
+     - 42.7
+   * - speckle
+     - 8
+     - 1
+     - 30.2
+     - 40.4
+     - 41.8
+     - 42.4
+
+The 4-tap, 16-phase filter of the requirements misses 40 dB by 6.6 to 10.1 dB. Its
+two largest terms are the delay rounding to 1/16 sample (34.5 dB image-wide) and
+the filter's own error (39.0 dB), and both are per-channel errors that the image
+does not average. No design of four taps helps, because even 64 phases leave the
+float design at 36.0 dB per channel (table below). Nothing saturated with any
+filter, and the widths changed by at most 0.81% (4 x 16), 0.25% (6 x 64) and 0.24%
+(6 x 128).
+
+All three larger filters meet 40 dB in every configuration. 6 x 64 does so by only
+0.4 dB in the worst case. 8 x 64 keeps 1.8 dB, and 6 x 128 keeps 2.4 dB and is 0.5
+to 1.0 dB better than 8 x 64 everywhere. For the hardware the difference is six
+multiplies per contribution against eight, but 65 stored sets of six coefficients
+(390) against 33 sets of eight (264), and one more phase bit. The numeric contract
+fixes 8 x 64. The budget does not weigh area or timing, so it only shows that the
+choice is open on accuracy between 8 x 64 and 6 x 128.
+
+``python3 dv/accuracy/coefgen.py --sizes`` designs other filter sizes with the same
+method and gives their float figures, which leave out the delay terms other than
+the phase rounding and the integer rounding:
 
 .. list-table::
    :header-rows: 1
@@ -337,10 +467,20 @@ Meeting 40 dB needs about 40 dB per channel. ``python3 dv/accuracy/coefgen.py
      - 36.0
      - 38.3
    * - 6
+     - 32
+     - 36.2
+     - 36.2
+     - 39.7
+   * - 6
      - 64
-     - 39.9
-     - 39.9
-     - 42.8
+     - 40.7
+     - 40.7
+     - 44.1
+   * - 6
+     - 128
+     - 43.4
+     - 43.4
+     - 46.5
    * - 8
      - 32
      - 36.6
@@ -352,10 +492,12 @@ Meeting 40 dB needs about 40 dB per channel. ``python3 dv/accuracy/coefgen.py
      - 42.1
      - 45.5
 
-Six taps with 64 phases would meet 40 dB with eight angles and come within 0.1 dB
-of it with one. Eight taps with 64 phases meet it in both. These figures are float
-designs and leave out the other terms, which cost a few tenths of a dB together.
+Equalizer and capture
+---------------------
 
-The shipped equalizer (1159, -155, 68) has a gain of 0.92 to 1.19 across the -6 dB
-band, 1.38 at the -20 dB edge and 1.57 at the Nyquist frequency. Input near full
-scale can therefore saturate in capture, where it is counted.
+The shipped equalizer (1309, -403, 142) has a gain of 0.76 to 1.47 across the -6 dB
+band, 1.92 at the upper -20 dB edge and 2.34 at the Nyquist frequency. The joint
+design gives it that shape because the filter makes up the rest, so the product
+stays flat across the band. Input near full scale, or strong noise near the
+Nyquist frequency, can therefore saturate in capture, where it is counted. The
+accuracy scenes peak at 6,000 and never saturate.

@@ -26,6 +26,15 @@ WIDTH_TOLERANCE = 0.05
 EIGHT_ANGLES = np.deg2rad(np.linspace(-20.0, 20.0, 8))
 ONE_ANGLE = np.array([0.0])
 OUTPUT_PEAK = 30000.0
+SHIPPED = fixed.FILTER
+# Measured alongside: the smaller filters that could meet the target, and the
+# 4-tap, 16-phase filter that the datapath had before
+COMPARED = (fixed.Filter(6, 128), fixed.Filter(6, 64))
+FORMER = fixed.Filter(4, 16)
+CONFIGS = [("point", 4.0, EIGHT_ANGLES), ("speckle", 4.0, EIGHT_ANGLES),
+           ("point", 4.0, ONE_ANGLE), ("speckle", 4.0, ONE_ANGLE),
+           ("point", 8.0, EIGHT_ANGLES), ("speckle", 8.0, EIGHT_ANGLES),
+           ("point", 8.0, ONE_ANGLE), ("speckle", 8.0, ONE_ANGLE)]
 
 
 def db(ratio):
@@ -39,6 +48,12 @@ def hann_window():
 
 def acquisition_length(rows, k):
     return min(fixed.MAX_ROWS, int(np.ceil(echo.last_arrival(rows + 24, np.deg2rad(20.0), k) / 64.0)) * 64)
+
+
+def contract_delay(phases, base, rx8):
+    """Delay in samples as the contract rounds tx8 - T0 + rx8 (Q.8) to 1/phases."""
+    shift = 8 - (phases.bit_length() - 1)
+    return ((base + (1 << (shift - 1)) + rx8) >> shift) / float(phases)
 
 
 # Delay error terms
@@ -56,7 +71,7 @@ def delay_errors(delta, w, weight):
     return common, channel
 
 
-def delay_samples(desc, k, thetas, rows, count=2000, seed=3):
+def delay_samples(desc, k, thetas, rows, phase_counts, count=2000, seed=3):
     """Samples of each delay error over the pixels and offsets of the image."""
     rng = np.random.default_rng(seed)
     rows = np.asarray(rows)
@@ -67,7 +82,10 @@ def delay_samples(desc, k, thetas, rows, count=2000, seed=3):
     rx8 = fixed.receive(desc.k, rows)
     root = fixed.isqrt(operand)
 
-    samples = {"rx": [], "rx_floor256": [], "rx_floor32": [], "tx": [], "total": [], "phase": []}
+    samples = {"rx": [], "rx_floor256": [], "rx_floor32": [], "tx": []}
+    for phases in phase_counts:
+        for key in ("total", "index", "phase"):
+            samples[f"{key}{phases}"] = []
     for angle, theta in enumerate(thetas):
         _, tx8 = fixed.transmit(desc, angle, rows)
         c = rng.integers(0, fixed.NUM_CHANNELS, count)
@@ -76,23 +94,45 @@ def delay_samples(desc, k, thetas, rows, count=2000, seed=3):
         c_ref = 0.0 if np.sin(theta) >= 0.0 else fixed.NUM_CHANNELS - 1.0
         tx_exact = rows[i] * np.cos(theta) / 2.0 + (c - c_ref) * k * np.sin(theta)
         rx = rx_exact[np.abs(d), i]
-        t16 = (tx8[c, i] - desc.t0 + 8 + rx8[np.abs(d), i]) >> 4
+        exact = tx_exact + rx
         samples["rx"].append(rx8[np.abs(d), i] / 256.0 - rx)
         samples["rx_floor256"].append(root[np.abs(d), i] / 256.0 - rx)
         samples["rx_floor32"].append((root[np.abs(d), i] >> 3) / 32.0 - rx)
         samples["tx"].append(tx8[c, i] / 256.0 - tx_exact)
-        samples["total"].append(t16 / 16.0 - (tx_exact + rx - desc.t0 / 256.0))
-        exact = tx_exact + rx
-        samples["phase"].append(np.rint(exact * 16.0) / 16.0 - exact)
+        for phases in phase_counts:
+            delay = contract_delay(phases, tx8[c, i] - desc.t0, rx8[np.abs(d), i])
+            samples[f"total{phases}"].append(delay - (exact - desc.t0 / 256.0))
+            samples[f"index{phases}"].append(np.rint(delay * phases).astype(np.int64) % phases)
+            samples[f"phase{phases}"].append(np.rint(exact * phases) / phases - exact)
     return {name: np.concatenate(v) for name, v in samples.items()}
 
 
+def filtered_errors(full, eq, delta, phase, w, weight):
+    """Common and one-channel error of the filter read at sampled phases and delay errors.
+
+    delta is the contract's delay minus the exact one and phase the phase the
+    contract picks for it, so this covers the filter and every delay term at once.
+    """
+    response = (coefgen.equalizer_basis(w) @ eq) * coefgen.aligned(full, w)
+    mean = np.zeros(w.size, dtype=complex)
+    square = np.zeros(w.size)
+    for first in range(0, delta.size, 2048):
+        chunk = slice(first, first + 2048)
+        value = response[phase[chunk]] * np.exp(1j * np.outer(delta[chunk], w))
+        mean += value.sum(axis=0)
+        square += np.sum(np.abs(value - 1.0) ** 2, axis=0)
+    common = np.sum(weight * np.abs(mean / delta.size - 1.0) ** 2)
+    channel = np.sum(weight * square / delta.size)
+    return common, channel
+
+
 def response_difference(h1, c1, h2, c2, w, weight):
-    """Common and one-channel energy of the difference of two filter sets."""
+    """Common and one-channel energy of the difference of two filter sets (every phase)."""
     e1 = coefgen.equalizer_basis(w) @ c1
     e2 = coefgen.equalizer_basis(w) @ c2
     diff = e1 * coefgen.aligned(h1, w) - e2 * coefgen.aligned(h2, w)
-    common = np.sum(weight * np.abs(coefgen.rounding_factor(w) * diff.mean(axis=0)) ** 2)
+    s = coefgen.rounding_factor(w, h1.shape[0])
+    common = np.sum(weight * np.abs(s * diff.mean(axis=0)) ** 2)
     channel = np.sum(weight * np.mean(np.abs(diff) ** 2, axis=0))
     return common, channel
 
@@ -142,10 +182,10 @@ def lateral_widths(image, targets, rows):
     return np.array(widths)
 
 
-class Run:
-    """One scene, k and angle set through both beamformers."""
+class Scene:
+    """One scene, k and angle set: the RF, the reference image and its descriptor."""
 
-    def __init__(self, scene, k, thetas, coef, eq, rows):
+    def __init__(self, scene, k, thetas, rows):
         self.scene, self.k, self.thetas, self.rows = scene, k, thetas, rows
         self.targets = echo.point_targets(rows) if scene == "point" else echo.speckle(rows)
         self.length = acquisition_length(rows, k)
@@ -158,38 +198,36 @@ class Run:
         self.shift = max(0, int(np.ceil(np.log2(np.abs(self.ref_acc).max() / OUTPUT_PEAK))))
         self.desc = fixed.make_descriptor(thetas, k, FNUM, self.window, row_count=rows,
                                           out_shift=self.shift)
-        result = fixed.beamform(self.rf, self.desc, coef, eq)
-        self.pixels = result["pixels"]
-        self.acc = result["acc"]
-        self.capture_saturated = result["capture_saturated"]
-        self.output_saturated = result["output_saturated"]
-
         self.reference = self.ref_acc / float(1 << self.shift)
-        self.ratio = db(np.sum(self.reference ** 2) / np.sum((self.pixels - self.reference) ** 2))
+        self.signal = np.sum(self.reference ** 2)
         self.gain = np.sum(self.ref_acc ** 2) / np.sum(self.ref_power)
+        phase_counts = sorted({f.phases for f in (SHIPPED, FORMER) + COMPARED})
+        self.delta = delay_samples(self.desc, k, thetas, grid, phase_counts)
         if scene == "point":
             self.ref_widths = lateral_widths(self.reference, self.targets, rows)
-            self.fixed_widths = lateral_widths(self.pixels.astype(float), self.targets, rows)
 
-    def contract_delays(self):
+    def __str__(self):
+        return f"{self.scene} k={self.k:g} {len(self.thetas)} angle{'s' if len(self.thetas) > 1 else ''}"
+
+    def contract_delays(self, filt):
         grid = np.arange(self.rows)
         rx8 = fixed.receive(self.desc.k, grid)
         delays = []
         for angle in range(len(self.thetas)):
             _, tx8 = fixed.transmit(self.desc, angle, grid)
 
-            def delay(columns, offsets, base=tx8 - self.desc.t0 + 8):
-                return ((base[columns] + rx8[np.abs(offsets)]) >> 4) / 16.0
+            def delay(columns, offsets, base=tx8 - self.desc.t0):
+                return contract_delay(filt.phases, base[columns], rx8[np.abs(offsets)])
             delays.append(delay)
         return delays
 
-    def model(self, interpolator):
+    def model(self, interpolator, filt):
         """Float beamformer at the contract's delays, in output units."""
         acc = reference.beamform(self.rf, self.thetas, self.k, FNUM, self.window, np.arange(self.rows),
-                                 interpolator=interpolator, delays=self.contract_delays())
+                                 interpolator=interpolator, delays=self.contract_delays(filt))
         return acc / float(1 << self.shift)
 
-    def noise(self, coef):
+    def noise(self, coef, filt):
         """Predicted energy (output units) of rounding noise: 14-bit samples, then sums."""
         rows = np.arange(self.rows)
         half = fixed.half_width(fixed.thresholds(self.desc.fnum, self.desc.k), rows)
@@ -201,12 +239,47 @@ class Run:
             weight_sq[columns] += (w / 512.0) ** 2
             count[columns] += w > 0
         angles = len(self.thetas)
-        tap_gain = np.mean(np.sum((np.asarray(coef) / 1024.0) ** 2, axis=1))
+        tap_gain = np.mean(np.sum((filt.expand(coef) / 1024.0) ** 2, axis=1))
         scale = 4.0 ** self.shift
+
+        # Each product rounds at 1/16 of y, and y itself at 1
+        products = filt.taps / (12.0 * 256)
         samples = angles * np.sum(weight_sq) * tap_gain / 12.0 / scale
-        sums = (angles * (np.sum(weight_sq) * (1.0 / 768 + 1.0 / 12) + np.sum(count) / 12.0) / scale
+        sums = (angles * (np.sum(weight_sq) * (products + 1.0 / 12) + np.sum(count) / 12.0) / scale
                 + (self.rows * fixed.NUM_CHANNELS / 12.0 if self.shift else 0.0))
         return samples, sums
+
+
+class Measurement:
+    """The integer model of one filter on one scene."""
+
+    def __init__(self, scene, filt, coef, eq, w, weight):
+        """w and weight are the band of the prediction."""
+        self.scene, self.filt = scene, filt
+        result = fixed.beamform(scene.rf, scene.desc, coef, eq, filt=filt)
+        self.pixels = result["pixels"]
+        self.saturated = result["capture_saturated"] + result["output_saturated"]
+        self.ratio = db(scene.signal / np.sum((self.pixels - scene.reference) ** 2))
+
+        common, channel = filtered_errors(filt.expand(coef) / 1024.0, eq / 1024.0,
+                                          scene.delta[f"total{filt.phases}"],
+                                          scene.delta[f"index{filt.phases}"], w, weight)
+        samples, sums = scene.noise(coef, filt)
+        self.noise = samples + sums
+        self.predicted = db(1.0 / (common + (channel - common) / scene.gain + self.noise / scene.signal))
+
+        self.width_diff = None
+        if scene.scene == "point":
+            self.widths = lateral_widths(self.pixels.astype(float), scene.targets, scene.rows)
+            diff = np.abs(self.widths / scene.ref_widths - 1.0)
+            self.width_diff = np.max(diff) if np.all(np.isfinite(diff)) else np.nan
+            self.worst = int(np.nanargmax(diff)) if np.any(np.isfinite(diff)) else 0
+
+    def width_text(self):
+        if self.width_diff is None:
+            return "-", "-"
+        ref, fixed_width = self.scene.ref_widths[self.worst], self.widths[self.worst]
+        return f"{ref:.3f}/{fixed_width:.3f}", f"{100 * self.width_diff:.2f}"
 
 
 def analytic_check(rows):
@@ -228,13 +301,13 @@ def analytic_check(rows):
 
 def check_coefficients():
     """The committed coefficient file must match its generator; returns the float design too."""
-    h, c = coefgen.design()
+    table, c = coefgen.design()
     with tempfile.TemporaryDirectory() as scratch:
         fresh = os.path.join(scratch, "coef.txt")
-        coefgen.write(fresh, *coefgen.quantize(h, c))
+        coefgen.write(fresh, *coefgen.quantize(table, c))
         with open(coefgen.DEFAULT_PATH) as a, open(fresh) as b:
             same = a.read() == b.read()
-    return same, h, c
+    return same, table, c
 
 
 # Report
@@ -253,10 +326,6 @@ def fmt(value, digits=1):
     return f"{value:.{digits}f}"
 
 
-def describe(run):
-    return f"{run.scene} k={run.k:g} {len(run.thetas)} angle{'s' if len(run.thetas) > 1 else ''}"
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rows", type=int, default=ROWS)
@@ -265,149 +334,167 @@ def main():
     start = time.time()
     failures = []
     misses = []
-
-    same, h_float, c_float = check_coefficients()
-    coef, eq = coefgen.read(args.coef)
-    if not same:
-        failures.append(f"{coefgen.CASE} differs from what {coefgen.COMMAND} writes")
+    notes = []
     w, weight = coefgen.band()
 
+    # Coefficients of every filter
+    same, table_float, c_float = check_coefficients()
+    if not same:
+        failures.append(f"{coefgen.CASE} differs from what {coefgen.COMMAND} writes")
+    coef, eq = coefgen.read(args.coef)
+    filters = [(SHIPPED, coef, eq)]
+    for filt in COMPARED + (FORMER,):
+        filters.append((filt, *coefgen.generate(filt=filt)))
+
     # Measured runs
-    configs = [("point", 4.0, EIGHT_ANGLES), ("speckle", 4.0, EIGHT_ANGLES),
-               ("point", 4.0, ONE_ANGLE), ("speckle", 4.0, ONE_ANGLE),
-               ("point", 8.0, EIGHT_ANGLES), ("speckle", 8.0, EIGHT_ANGLES),
-               ("point", 8.0, ONE_ANGLE), ("speckle", 8.0, ONE_ANGLE)]
-    runs = [Run(scene, k, thetas, coef, eq, args.rows) for scene, k, thetas in configs]
-    main_runs = {run.scene: run for run in runs[:2]}
+    coarse, coarse_weight = coefgen.band(128)
+    scenes = [Scene(scene, k, thetas, args.rows) for scene, k, thetas in CONFIGS]
+    measured = {filt: [Measurement(s, filt, c, e, coarse, coarse_weight) for s in scenes]
+                for filt, c, e in filters}
+    main_scenes = {s.scene: s for s in scenes[:2]}
+
+    def image(common, channel, scene):
+        return db(1.0 / (common + (channel - common) / scene.gain))
+
+    def term_row(name, common, channel, bias="-", largest="-"):
+        return [name, bias, largest, fmt(db(1 / channel)), fmt(db(1 / common)),
+                fmt(image(common, channel, main_scenes["speckle"])),
+                fmt(image(common, channel, main_scenes["point"]))]
 
     # Filter terms, no delay rounding
-    sets = []
-    h, c = coefgen.design(joint=False, equalizer=False)
-    sets.append(("4-tap filter, phase by phase, no equalizer", coefgen.errors(h, c, w, weight, rounding=False)))
-    h, c = coefgen.design(joint=True, equalizer=False, channels=64)
-    sets.append(("4-tap filter, joint for 64 channels, no equalizer",
-                 coefgen.errors(h, c, w, weight, rounding=False)))
-    h, c = coefgen.design(joint=True, equalizer=True, channels=64)
-    sets.append(("4-tap filter and equalizer, joint for 64 channels",
-                 coefgen.errors(h, c, w, weight, rounding=False)))
-    sets.append((f"4-tap filter and equalizer, joint for G = {coefgen.DESIGN_CHANNELS} (float)",
-                 coefgen.errors(h_float, c_float, w, weight, rounding=False)))
-    sets.append(("12-bit coefficients (change from float)",
-                 response_difference(coef / 1024.0, eq / 1024.0, h_float, c_float, w, weight)))
-    sets.append(("4-tap filter and equalizer, 12-bit (the coefficient file)",
-                 coefgen.errors(coef / 1024.0, eq / 1024.0, w, weight, rounding=False)))
-    sets.append(("Lagrange cubic, no equalizer (contrast)",
-                 coefgen.errors(coefgen.cubic() / 1024.0, np.array([1.0, 0.0, 0.0]), w, weight, rounding=False)))
+    full_float = SHIPPED.mirror(table_float)
+    full = SHIPPED.expand(coef) / 1024.0
+    terms = []
+    table_free, c_free = coefgen.design(equalizer=False, channels=1)
+    terms.append(term_row(f"{SHIPPED} filter, phase by phase, no equalizer",
+                          *coefgen.errors(SHIPPED.mirror(table_free), c_free, w, weight, rounding=False)))
+    table_free, c_free = coefgen.design(equalizer=False, channels=64)
+    terms.append(term_row(f"{SHIPPED} filter, joint for 64 channels, no equalizer",
+                          *coefgen.errors(SHIPPED.mirror(table_free), c_free, w, weight, rounding=False)))
+    table_free, c_free = coefgen.design(channels=64)
+    terms.append(term_row(f"{SHIPPED} filter and equalizer, joint for 64 channels",
+                          *coefgen.errors(SHIPPED.mirror(table_free), c_free, w, weight, rounding=False)))
+    terms.append(term_row(f"{SHIPPED} filter and equalizer, joint for G = {coefgen.DESIGN_CHANNELS} (float)",
+                          *coefgen.errors(full_float, c_float, w, weight, rounding=False)))
+    terms.append(term_row("12-bit coefficients (change from float)",
+                          *response_difference(full, eq / 1024.0, full_float, c_float, w, weight)))
+    terms.append(term_row(f"{SHIPPED} filter and equalizer, 12-bit (the coefficient file)",
+                          *coefgen.errors(full, eq / 1024.0, w, weight, rounding=False)))
+    for filt, c, e in filters[1:]:
+        role = "former" if filt == FORMER else "comparison"
+        terms.append(term_row(f"{filt} filter and equalizer, 12-bit ({role})",
+                              *coefgen.errors(filt.expand(c) / 1024.0, e / 1024.0, w, weight, rounding=False)))
 
     # Delay terms over the k = 4, 8-angle image
-    run = main_runs["speckle"]
-    delta = delay_samples(run.desc, run.k, run.thetas, np.arange(args.rows))
+    delta = main_scenes["speckle"].delta
     delay_terms = [
-        ("phase rounding to 1/16", "phase"),
+        ("phase rounding to 1/64", "phase64"),
+        ("phase rounding to 1/128 (comparison)", "phase128"),
+        ("phase rounding to 1/16 (former)", "phase16"),
         ("receive delay, contract rounding", "rx"),
         ("receive delay, truncating root at 1/256 (contrast)", "rx_floor256"),
         ("receive delay, truncating root at 1/32 (contrast)", "rx_floor32"),
         ("transmit quantization", "tx"),
-        ("total delay as the contract computes it", "total"),
+        ("total delay t64 as the contract computes it", "total64"),
+        ("total delay t128 (comparison)", "total128"),
     ]
-
-    term_rows = []
-
-    def image(common, channel, run):
-        return db(1.0 / (common + (channel - common) / run.gain))
-
-    for name, (common, channel) in sets:
-        term_rows.append([name, "-", "-", fmt(db(1 / channel)), fmt(db(1 / common)),
-                          fmt(image(common, channel, main_runs["speckle"])),
-                          fmt(image(common, channel, main_runs["point"]))])
-    coarse, coarse_weight = coefgen.band(128)
     for name, key in delay_terms:
         common, channel = delay_errors(delta[key], coarse, coarse_weight)
-        term_rows.append([name, f"{delta[key].mean() * 512:+.2f}", f"{np.abs(delta[key]).max() * 128:.2f}",
-                          fmt(db(1 / channel)), fmt(db(1 / common)),
-                          fmt(image(common, channel, main_runs["speckle"])),
-                          fmt(image(common, channel, main_runs["point"]))])
+        terms.append(term_row(name, common, channel, f"{delta[key].mean() * 512:+.2f}",
+                              f"{np.abs(delta[key]).max() * 128:.2f}"))
     for label, index in (("14-bit samples after the equalizer", 0), ("rounding in the sums and output", 1)):
-        values = []
-        for scene in ("speckle", "point"):
-            r = main_runs[scene]
-            values.append(fmt(db(np.sum(r.reference ** 2) / r.noise(coef)[index])))
-        term_rows.append([label, "-", "-", "-", "-"] + values)
+        values = [fmt(db(main_scenes[s].signal / main_scenes[s].noise(coef, SHIPPED)[index]))
+                  for s in ("speckle", "point")]
+        terms.append([label, "-", "-", "-", "-"] + values)
 
-    # Measured split of the two main runs
+    # Measured split of the two main runs, shipped filter
     split_rows = []
-    for scene in ("speckle", "point"):
-        r = main_runs[scene]
-        signal = np.sum(r.reference ** 2)
-        delayed = r.model(reference.BandLimited)
-        filtered = r.model(lambda rf: reference.FourTap(rf, coef / 1024.0, eq / 1024.0))
-        common, channel = coefgen.errors(coef / 1024.0, eq / 1024.0, w, weight)
-        common_d, channel_d = delay_errors(delta["total"], coarse, coarse_weight)
-        common_f, channel_f = coefgen.errors(coef / 1024.0, eq / 1024.0, w, weight, rounding=False)
-        split_rows.append([scene, "delays only", fmt(db(signal / np.sum((delayed - r.reference) ** 2))),
-                           fmt(image(common_d, channel_d, r))])
-        split_rows.append([scene, "filter only", fmt(db(signal / np.sum((filtered - delayed) ** 2))),
-                           fmt(image(common_f, channel_f, r))])
-        split_rows.append([scene, "delays and filter", fmt(db(signal / np.sum((filtered - r.reference) ** 2))),
-                           fmt(image(common, channel, r))])
-        samples, sums = r.noise(coef)
-        split_rows.append([scene, "integer rounding", fmt(db(signal / np.sum((r.pixels - filtered) ** 2))),
-                           fmt(db(signal / (samples + sums)))])
-        split_rows.append([scene, "fixed against reference", fmt(r.ratio),
-                           fmt(db(1.0 / (common + (channel - common) / r.gain + (samples + sums) / signal)))])
+    common_f, channel_f = coefgen.errors(full, eq / 1024.0, w, weight, rounding=False)
+    for name in ("point", "speckle"):
+        s = main_scenes[name]
+        m = measured[SHIPPED][scenes.index(s)]
+        common_d, channel_d = delay_errors(s.delta["total64"], coarse, coarse_weight)
+        common, channel = filtered_errors(full, eq / 1024.0, s.delta["total64"], s.delta["index64"],
+                                          coarse, coarse_weight)
+        delayed = s.model(reference.BandLimited, SHIPPED)
+        filtered = s.model(lambda rf: reference.Polyphase(rf, full, eq / 1024.0), SHIPPED)
+        samples, sums = s.noise(coef, SHIPPED)
+        split_rows.append([name, "delays only", fmt(db(s.signal / np.sum((delayed - s.reference) ** 2))),
+                           fmt(image(common_d, channel_d, s))])
+        split_rows.append([name, "filter only", fmt(db(s.signal / np.sum((filtered - delayed) ** 2))),
+                           fmt(image(common_f, channel_f, s))])
+        split_rows.append([name, "delays and filter", fmt(db(s.signal / np.sum((filtered - s.reference) ** 2))),
+                           fmt(image(common, channel, s))])
+        split_rows.append([name, "integer rounding", fmt(db(s.signal / np.sum((m.pixels - filtered) ** 2))),
+                           fmt(db(s.signal / (samples + sums)))])
+        split_rows.append([name, "fixed against reference", fmt(m.ratio), fmt(m.predicted)])
 
-    # Every configuration
+    # Every configuration and filter
     config_rows = []
-    for r in runs:
-        common, channel = coefgen.errors(coef / 1024.0, eq / 1024.0, w, weight)
-        samples, sums = r.noise(coef)
-        predicted = db(1.0 / (common + (channel - common) / r.gain + (samples + sums) / np.sum(r.reference ** 2)))
-        if r.scene == "point":
-            diff = np.abs(r.fixed_widths / r.ref_widths - 1.0)
-            worst = int(np.nanargmax(diff)) if np.all(np.isfinite(diff)) else 0
-            width = f"{r.ref_widths[worst]:.3f}/{r.fixed_widths[worst]:.3f}"
-            width_diff = f"{100 * np.max(diff):.2f}" if np.all(np.isfinite(diff)) else "nan"
-            if not np.all(np.isfinite(diff)) or np.max(diff) > WIDTH_TOLERANCE:
-                failures.append(f"{describe(r)}: width differs by {width_diff}%")
-        else:
-            width, width_diff = "-", "-"
-        config_rows.append([r.scene, f"{r.k:g}", len(r.thetas), r.length, r.shift, fmt(db(r.gain)),
-                            fmt(predicted), fmt(r.ratio), width, width_diff,
-                            r.capture_saturated + r.output_saturated])
-        if r.ratio < TARGET_DB:
-            misses.append(f"{describe(r)}: {r.ratio:.1f} dB is below {TARGET_DB:g} dB")
-        if r.capture_saturated or r.output_saturated:
-            failures.append(f"{describe(r)}: saturated samples or pixels")
+    for filt, _, _ in filters:
+        for m in measured[filt]:
+            s = m.scene
+            width, width_diff = m.width_text()
+            config_rows.append([str(filt), s.scene, f"{s.k:g}", len(s.thetas), s.length, s.shift,
+                                fmt(db(s.gain)), fmt(m.predicted), fmt(m.ratio), width, width_diff,
+                                m.saturated])
+            problems = []
+            if m.width_diff is not None and not m.width_diff <= WIDTH_TOLERANCE:
+                problems.append(f"width differs by {width_diff}%")
+            if m.saturated:
+                problems.append("saturated samples or pixels")
+            below = m.ratio < TARGET_DB
+            if filt == SHIPPED:
+                failures += [f"{s}: {p}" for p in problems]
+                if below:
+                    misses.append(f"{s}: {m.ratio:.1f} dB is below {TARGET_DB:g} dB")
+            else:
+                notes += [f"{filt} {s}: {p}" for p in problems]
+                if below and filt in COMPARED:
+                    notes.append(f"{filt} {s}: {m.ratio:.1f} dB is below {TARGET_DB:g} dB")
 
     check_db = analytic_check(args.rows)
 
     print(f"Grid 128 columns x {args.rows} rows, F = {FNUM:g}, Hann window, "
           f"{echo.CENTER / 1e6:g} MHz pulse at {echo.BANDWIDTH:.0%} bandwidth, {echo.FS / 1e6:g} MSPS")
-    print(f"Coefficients {os.path.relpath(args.coef, coefgen.ROOT)}, equalizer "
+    print(f"{SHIPPED} filter: {os.path.relpath(args.coef, coefgen.ROOT)}, equalizer "
           f"{' '.join(str(int(v)) for v in eq)}. {coefgen.CASE} "
           f"{'matches' if same else 'DIFFERS from'} its generator.")
+    for filt, _, e in filters[1:]:
+        print(f"{filt} filter: designed in this run, equalizer {' '.join(str(int(v)) for v in e)}.")
     print(f"Reference against the exact continuous echo (point targets, k = 4, 1 angle): {check_db:.1f} dB")
     print()
     print("Error terms (signal-to-error, dB). Bias in 1/512 sample, max error in 1/128 sample.")
     print("Image columns: k = 4, 8 angles, from common + (channel - common) / G.")
-    print(table(["term", "bias", "max", "one channel", "common", "image speckle", "image point"], term_rows))
+    print(table(["term", "bias", "max", "one channel", "common", "image speckle", "image point"], terms))
     print()
-    print("Measured split, k = 4, 8 angles (dB)")
+    print(f"Measured split, {SHIPPED} filter, k = 4, 8 angles (dB)")
     print(table(["scene", "step", "measured", "predicted"], split_rows))
     print()
     print("Fixed point against the reference (dB). G is the coherence gain of the image.")
-    print(table(["scene", "k", "angles", "L", "shift", "G", "predicted", "measured",
+    print(table(["filter", "scene", "k", "angles", "L", "shift", "G", "predicted", "measured",
                  "width ref/fixed", "width diff %", "saturated"], config_rows))
+    print()
+    print("Measured ratio of every filter (dB)")
+    print(table(["scene", "k", "angles"] + [str(filt) for filt, _, _ in filters],
+                [[s.scene, f"{s.k:g}", len(s.thetas)] + [fmt(measured[filt][i].ratio) for filt, _, _ in filters]
+                 for i, s in enumerate(scenes)]))
+    for filt, _, _ in filters:
+        ratios = [m.ratio for m in measured[filt]]
+        widths = [m.width_diff for m in measured[filt] if m.width_diff is not None]
+        print(f"{filt}: {min(ratios):.1f} to {max(ratios):.1f} dB, widths within {100 * max(widths):.2f}%")
     print()
     print(f"Run time {time.time() - start:.0f} s")
 
+    for note in notes:
+        print("NOTE:", note)
     for miss in misses:
         print("MISS:", miss)
     for failure in failures:
         print("FAIL:", failure)
     if not failures and not misses:
-        print(f"PASS: every image at least {TARGET_DB:g} dB above its error, widths within "
-              f"{WIDTH_TOLERANCE:.0%}")
+        print(f"PASS: every image of the {SHIPPED} filter at least {TARGET_DB:g} dB above its error, "
+              f"widths within {WIDTH_TOLERANCE:.0%}")
     # A missed ratio alone exits 3, so that it can be told from a broken run
     if failures:
         return 1

@@ -6,11 +6,14 @@ import numpy as np
 
 NUM_CHANNELS = 128
 HALF_APERTURE = 32
-NUM_PHASES = 16
-NUM_TAPS = 4
 WINDOW_TAPS = 64
 MAX_ROWS = 4096
 SAMPLE_W = 14
+COEF_W = 12
+TAPQ_W = 20
+CONTRIB_W = 19
+TREE_W = 25
+ACC_W = 32
 IDENTITY_EQ = (1024, 0, 0)
 
 
@@ -164,38 +167,111 @@ def receive(k, rows):
     return rx8
 
 
+# Filter geometry
+
+@dataclass(frozen=True)
+class Filter:
+    """Taps and phases of the interpolator, with the widths that follow from them.
+
+    Only phases 0 to phases / 2 are stored. A higher phase p reads the stored
+    set of phases - p with its taps in reverse order.
+    """
+
+    taps: int = 8
+    phases: int = 64
+
+    @property
+    def phase_bits(self):
+        return self.phases.bit_length() - 1
+
+    @property
+    def lead(self):
+        return self.taps // 2 - 1
+
+    @property
+    def sets(self):
+        return self.phases // 2 + 1
+
+    @property
+    def delay_bits(self):
+        return 15 + self.phase_bits
+
+    @property
+    def sum_bits(self):
+        return TAPQ_W + (self.taps - 1).bit_length()
+
+    @property
+    def interp_bits(self):
+        return self.sum_bits - 4
+
+    def __str__(self):
+        return f"{self.taps} x {self.phases}"
+
+    def total_delay(self, tx8, t0, rx8):
+        """Row n and phase of the delay tx8 - T0 + rx8 (Q.8) rounded to 1/phases."""
+        shift = 8 - self.phase_bits
+        t = (tx8 - t0 + (1 << (shift - 1)) + rx8) >> shift
+        check(t, self.delay_bits, True, f"t{self.phases}")
+        return t >> self.phase_bits, t & (self.phases - 1)
+
+    def mirror(self, table):
+        """Every phase (phases x taps) from the stored sets, integer or float."""
+        table = np.asarray(table)
+        if table.shape != (self.sets, self.taps):
+            raise ValueError(f"{self} filter stores {self.sets} sets of {self.taps} taps, "
+                             f"not {table.shape}")
+        return np.concatenate([table, table[self.phases - np.arange(self.sets, self.phases), ::-1]])
+
+    def expand(self, table):
+        """Integer coefficients of every phase, checked against their format."""
+        table = np.asarray(table, dtype=np.int64)
+        check(table, COEF_W, True, "interpolation coefficient")
+        return self.mirror(table)
+
+
+FILTER = Filter()
+
+
 def total_delay(tx8, t0, rx8):
-    t16 = (tx8 - t0 + 8 + rx8) >> 4
-    check(t16, 19, True, "t16")
-    return t16 >> 4, t16 & 15
+    return FILTER.total_delay(tx8, t0, rx8)
 
 
 # Interpolation and sums
 
-# Taps may fall anywhere, so each channel's row is padded with this many zeros
-# on both sides and n is clamped to where every tap already reads a pad.
-PAD = 4
+# Each channel's row is padded with this many zeros on both sides, and n is
+# clamped to where every tap already reads a pad.
+PAD = 8
 
 
-def interpolate(padded, n, phase, coef, length):
-    """y at each (n, phase), from one channel's row padded by PAD zeros."""
-    row = np.clip(n, 1 - PAD, length + 1) + (PAD - 1)
+def interpolate(padded, n, phase, coef, length, filt=FILTER):
+    """y at each (n, phase) from one channel's row padded by PAD zeros.
+
+    coef holds every phase (phases x taps), as Filter.expand gives it.
+    """
+    first = np.clip(n, filt.lead - filt.taps, length + filt.lead) - filt.lead + PAD
     f = np.zeros(n.shape, dtype=np.int64)
-    for j in range(NUM_TAPS):
-        s = np.take(padded, row + j)
-        f += (s * np.take(coef[:, j], phase) + (1 << 5)) >> 6
-    check(f, 22, True, "tap sum")
+    for j in range(filt.taps):
+        q = (np.take(padded, first + j) * np.take(coef[:, j], phase) + (1 << 5)) >> 6
+        check(q, TAPQ_W, True, "product")
+        f += q
+    check(f, filt.sum_bits, True, "tap sum")
     y = (f + (1 << 3)) >> 4
-    check(y, 18, True, "y")
+    check(y, filt.interp_bits, True, "y")
     return y
 
 
-def beamform_angle(samples, desc, angle, coef):
+def contribution(y, w):
+    a = (np.asarray(y, dtype=np.int64) * w + (1 << 8)) >> 9
+    check(a, CONTRIB_W, True, "a")
+    return a
+
+
+def beamform_angle(samples, desc, angle, coef, filt=FILTER):
     """Column sums A (columns x rows) of one angle from captured samples."""
     samples = np.asarray(samples, dtype=np.int64)
     channels, length = samples.shape
-    coef = np.asarray(coef, dtype=np.int64)
-    check(coef, 12, True, "interpolation coefficient")
+    assert filt.taps <= PAD
+    coef = filt.expand(coef)
     check(desc.t0, 21, True, "T0")
 
     rows = desc.rows()
@@ -213,13 +289,11 @@ def beamform_angle(samples, desc, angle, coef):
     for e in range(channels):
         serves = (e - offsets >= 0) & (e - offsets < channels)
         columns = e - offsets[serves]
-        n, phase = total_delay(tx8[columns], desc.t0, rx8[serves])
-        y = interpolate(padded[e], n, phase, coef, length)
-        a = (y * w[serves] + (1 << 8)) >> 9
-        check(a, 18, True, "a")
-        column_sum[columns] += a
+        n, phase = filt.total_delay(tx8[columns], desc.t0, rx8[serves])
+        y = interpolate(padded[e], n, phase, coef, length, filt)
+        column_sum[columns] += contribution(y, w[serves])
 
-    check(column_sum, 24, True, "column sum")
+    check(column_sum, TREE_W, True, "column sum")
     return column_sum
 
 
@@ -228,7 +302,8 @@ def output(acc, shift):
     return saturate((np.asarray(acc, dtype=np.int64) + rounding) >> shift, 16)
 
 
-def beamform(raw, desc, coef, equalizer=IDENTITY_EQ, offset=None, mask=None, lengths=None):
+def beamform(raw, desc, coef, equalizer=IDENTITY_EQ, offset=None, mask=None, lengths=None,
+             filt=FILTER):
     """Compounded image (rows x columns) of the RF of every angle.
 
     Returns the compound sums, the pixels and the capture and output saturation
@@ -242,8 +317,8 @@ def beamform(raw, desc, coef, equalizer=IDENTITY_EQ, offset=None, mask=None, len
         rf = raw[angle] if lengths is None else raw[angle][:, :lengths[angle]]
         samples, saturated = capture(rf, equalizer, offset, mask)
         capture_saturated += saturated
-        acc += beamform_angle(samples, desc, angle, coef)
-        check(acc, 32, True, "compound sum")
+        acc += beamform_angle(samples, desc, angle, coef, filt)
+        check(acc, ACC_W, True, "compound sum")
     pixels, output_saturated = output(acc, desc.out_shift)
     return {"acc": acc.T, "pixels": pixels.T,
             "capture_saturated": capture_saturated, "output_saturated": output_saturated}

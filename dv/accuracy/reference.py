@@ -49,10 +49,11 @@ class BandLimited:
         return np.where(inside, value, 0.0)
 
 
-class FourTap:
-    """Float model of the equalizer and 4-tap filter, for splitting the error budget.
+class Polyphase:
+    """Float model of the equalizer and the phase filter, for splitting the error budget.
 
-    The delay must already be a multiple of 1/16 sample.
+    coef holds every phase (phases x taps). The delay must already be a multiple
+    of one phase step.
     """
 
     def __init__(self, rf, coef, equalizer=(1.0, 0.0, 0.0)):
@@ -63,17 +64,20 @@ class FourTap:
         padded[:, 2:-2] = rf
         eq = (c0 * rf + c1 * (padded[:, 1:-3] + padded[:, 3:-1])
               + c2 * (padded[:, 0:-4] + padded[:, 4:]))
-        self.samples = np.zeros((channels, self.length + 2))
-        self.samples[:, 1:-1] = eq
         self.coef = np.asarray(coef, dtype=np.float64)
+        self.phases, self.taps = self.coef.shape
+        self.lead = self.taps // 2 - 1
+        self.pad = self.taps
+        self.samples = np.zeros((channels, self.length + 2 * self.pad))
+        self.samples[:, self.pad:-self.pad] = eq
 
     def __call__(self, channel, t):
-        t16 = np.rint(t * 16.0).astype(np.int64)
-        n, phase = t16 >> 4, t16 & 15
+        fine = np.rint(t * self.phases).astype(np.int64)
+        n, phase = fine // self.phases, fine % self.phases
+        first = np.clip(n - self.lead, -self.pad, self.length) + self.pad
         value = np.zeros(t.shape)
-        for j in range(4):
-            row = np.clip(n - 1 + j, -1, self.length) + 1
-            value += self.coef[phase, j] * np.take(self.samples[channel], row)
+        for j in range(self.taps):
+            value += self.coef[phase, j] * np.take(self.samples[channel], first + j)
         return value
 
 

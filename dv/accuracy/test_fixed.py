@@ -3,6 +3,7 @@
 import numpy as np
 import pytest
 
+import coefgen
 import fixed
 
 K4 = 16384  # k = 4.0 in Q4.12
@@ -21,7 +22,7 @@ def descriptor(**kwargs):
 
 
 def phase_sets(tap):
-    coef = np.zeros((16, 4), dtype=np.int64)
+    coef = np.zeros((33, 8), dtype=np.int64)
     coef[:, tap] = 1024
     return coef
 
@@ -78,13 +79,25 @@ def test_negative_angle_reference_column():
 
 
 @pytest.mark.parametrize("tx8, t0, rx8, n, phase", [
-    (1000, 256, 500, 4, 14),  # 1252 >> 4 = 78
-    (0, 512, 100, -2, 6),  # -404 >> 4 = -26 = -32 + 6
+    (1000, 256, 500, 4, 55),  # 1246 >> 2 = 311 = 256 + 55
+    (0, 512, 100, -2, 25),  # -410 >> 2 = -103 = -128 + 25
+    (0, 0, 1, 0, 0),  # 3 >> 2
+    (0, 0, 2, 0, 1),  # exactly half a step rounds up
+    (-2, 0, 0, 0, 0),  # 0 >> 2
+    (-3, 0, 0, -1, 63),  # -1 >> 2
 ])
 def test_total_delay(tx8, t0, rx8, n, phase):
     row, fraction = fixed.total_delay(np.array([tx8]), t0, np.array([rx8]))
     assert row[0] == n
     assert fraction[0] == phase
+
+
+def test_total_delay_width():
+    # t64 is 21 bits: (2^22 - 1) >> 2 fits, 2^22 >> 2 = 2^20 does not
+    row, fraction = fixed.total_delay(np.array([(1 << 22) - 3]), 0, np.array([0]))
+    assert (row[0], fraction[0]) == (16383, 63)
+    with pytest.raises(fixed.FormatError):
+        fixed.total_delay(np.array([(1 << 22) - 2]), 0, np.array([0]))
 
 
 # Aperture and apodization
@@ -132,30 +145,148 @@ def test_outside_aperture_weighs_zero():
 
 # Filter
 
-def interpolate_one(samples, coef_row, n=1, phase=0, length=4):
+def counting_table():
+    """H[p][j] = 32 p + j, so every coefficient names its set and tap."""
+    return 32 * np.arange(33)[:, None] + np.arange(8)[None, :]
+
+
+@pytest.mark.parametrize("phase, expected", [
+    (0, [0, 1, 2, 3, 4, 5, 6, 7]),
+    (1, [32, 33, 34, 35, 36, 37, 38, 39]),
+    (32, [1024, 1025, 1026, 1027, 1028, 1029, 1030, 1031]),  # as written, not reversed
+    (33, [999, 998, 997, 996, 995, 994, 993, 992]),  # H[31] reversed
+    (40, [775, 774, 773, 772, 771, 770, 769, 768]),  # H[24] reversed
+    (63, [39, 38, 37, 36, 35, 34, 33, 32]),  # H[1] reversed
+])
+def test_mirror_rule(phase, expected):
+    assert list(fixed.FILTER.expand(counting_table())[phase]) == expected
+
+
+def test_table_shape_and_width():
+    with pytest.raises(ValueError):
+        fixed.FILTER.expand(np.zeros((64, 8), dtype=np.int64))
+    table = np.zeros((33, 8), dtype=np.int64)
+    table[5, 2] = 2048
+    with pytest.raises(fixed.FormatError):
+        fixed.FILTER.expand(table)
+
+
+def interpolate_one(samples, n, phase, table, filt=fixed.FILTER):
+    """y of one delay, from samples at rows 0 .. len(samples) - 1 (L = len(samples))."""
+    length = len(samples)
     padded = np.zeros(length + 2 * fixed.PAD, dtype=np.int64)
-    padded[fixed.PAD:fixed.PAD + len(samples)] = samples
-    coef = np.zeros((16, 4), dtype=np.int64)
-    coef[phase] = coef_row
-    return fixed.interpolate(padded, np.array([n]), np.array([phase]), coef, length)[0]
+    padded[fixed.PAD:fixed.PAD + length] = samples
+    coef = filt.expand(table)
+    return fixed.interpolate(padded, np.array([n]), np.array([phase]), coef, length, filt)[0]
+
+
+def one_set(phase, taps, sets=33, width=8):
+    table = np.zeros((sets, width), dtype=np.int64)
+    table[phase] = taps
+    return table
+
+
+RAMP = 10 * np.arange(1, 17)  # row r holds 10 (r + 1)
 
 
 def test_filter_rounding():
-    # products -700 and 4200 become -11 and 66 in Q.4, sum 110, y = 7.375 -> 7
-    assert interpolate_one([7, 7, 7, 7], [-100, 600, 600, -100]) == 7
+    # products -700, 350, 4200, 4200, -700 become -11, 5, 66, 66, -11 in Q.4
+    # (0 stays 0), sum 115, y = 123 >> 4 = 7
+    table = one_set(0, [-100, 50, 600, 600, -100, 0, 0, 0])
+    assert interpolate_one([7] * 8, 3, 0, table) == 7
 
 
-def test_filter_extremes():
-    # q = 262144 and 261984 (both exact halves, rounded up), sum 1048256, y = 65516
-    assert interpolate_one([-8192, 8191, 8191, -8192], [-2048, 2047, 2047, -2048]) == 65516
+def test_phase_zero_tap_three_is_row_n():
+    table = one_set(0, [0, 0, 0, 1024, 0, 0, 0, 0])
+    assert interpolate_one(RAMP, 5, 0, table) == 60
 
 
-def test_filter_taps_outside_acquisition():
-    # n = 0: tap 0 reads row -1; n = 4 with L = 4: taps 2 and 3 read rows 4 and 5
-    assert interpolate_one([100, 200, 300, 400], [1024, 0, 0, 0], n=0) == 0
-    assert interpolate_one([100, 200, 300, 400], [0, 1024, 0, 0], n=0) == 100
-    assert interpolate_one([100, 200, 300, 400], [0, 0, 1024, 1024], n=4) == 0
-    assert interpolate_one([100, 200, 300, 400], [1024, 0, 0, 0], n=4) == 400
+def test_mirrored_phase_reads_reversed_taps():
+    # H[24] has tap 6 (row n + 3); phase 40 reads it as tap 1 (row n - 2)
+    table = one_set(24, [0, 0, 0, 0, 0, 0, 1024, 0])
+    assert interpolate_one(RAMP, 5, 24, table) == 90
+    assert interpolate_one(RAMP, 5, 40, table) == 40
+
+
+def test_phase_32_as_written():
+    table = one_set(32, [1024, 0, 0, 0, 0, 0, 0, 0])
+    assert interpolate_one(RAMP, 5, 32, table) == 30
+
+
+def test_phase_63_two_taps():
+    # h[63] = H[1] reversed = 256 at row n - 3, 512 at row n + 4:
+    # q = 4 x 30 and 8 x 100, y = (120 + 800 + 8) >> 4 = 58
+    table = one_set(1, [512, 0, 0, 0, 0, 0, 0, 256])
+    assert interpolate_one(RAMP, 5, 63, table) == 58
+
+
+def test_filter_largest_positive():
+    # 8 x (-8192 x -2048): q = (2^24 + 32) >> 6 = 2^18, sum 2^21, y = 2^17, which
+    # needs 19 bits; a = (2^17 x 1023 + 256) >> 9 = 261888.5 floored
+    y = interpolate_one([-8192] * 8, 3, 0, one_set(0, [-2048] * 8))
+    assert y == 131072
+    assert fixed.contribution(y, 1023) == 261888
+
+
+def test_filter_largest_negative():
+    # 8191 x -2048 = -16775168: q = -262111.5 floored to -262112, sum -2096896,
+    # y = -131055.5 floored to -131056; a = -134070032 / 512 = -261855.53 floored
+    y = interpolate_one([8191] * 8, 3, 0, one_set(0, [-2048] * 8))
+    assert y == -131056
+    assert fixed.contribution(y, 1023) == -261856
+
+
+def test_filter_mixed_extremes():
+    # -8192 x 2047 = -16769024: q = -262015.5 floored to -262016 on every tap,
+    # sum -2096128, y = -131007.5 floored to -131008
+    assert interpolate_one([-8192] * 8, 3, 0, one_set(0, [2047] * 8)) == -131008
+
+
+@pytest.mark.parametrize("n, expected", [
+    (0, 150),  # rows -3..4: rows 0..4 sum 10 + .. + 50
+    (-4, 10),  # rows -7..0
+    (-5, 0),  # rows -8..-1
+    (-1000, 0),
+    (7, 260),  # rows 4..11 with L = 8: rows 4..7 sum 50 + .. + 80
+    (10, 80),  # rows 7..14
+    (11, 0),  # rows 8..15
+    (5000, 0),
+])
+def test_taps_outside_acquisition_read_zero(n, expected):
+    # every tap 1024 adds the rows it reads
+    assert interpolate_one(RAMP[:8], n, 0, one_set(0, [1024] * 8)) == expected
+
+
+@pytest.mark.parametrize("y, w, a", [
+    (7, 100, 1),  # 956 >> 9
+    (-7, 100, -1),  # -444 >> 9
+    (3, 256, 2),  # 1.5 rounds up
+    (-3, 256, -1),  # -1.5 rounds up
+])
+def test_contribution_rounding(y, w, a):
+    assert fixed.contribution(y, w) == a
+
+
+def test_wider_filter_geometry():
+    # 6 taps x 128 phases: t128 = (1000 - 256 + 1 + 500) >> 1 = 622 = 512 + 110,
+    # taps n - 2 .. n + 3, phase 110 reads H[18] reversed
+    filt = fixed.Filter(6, 128)
+    assert (filt.sets, filt.lead, filt.delay_bits) == (65, 2, 22)
+    row, fraction = filt.total_delay(np.array([1000]), 256, np.array([500]))
+    assert (row[0], fraction[0]) == (4, 110)
+    table = one_set(18, [0, 0, 0, 0, 1024, 0], sets=65, width=6)
+    assert interpolate_one(RAMP, 5, 18, table, filt) == 80  # row n + 2
+    assert interpolate_one(RAMP, 5, 110, table, filt) == 50  # tap 1, row n - 1
+
+
+def test_coefficient_file_follows_the_mirror_rule():
+    table, eq = coefgen.read(coefgen.DEFAULT_PATH)
+    assert table.shape == (33, 8)
+    assert list(table[32]) == list(table[32][::-1])
+    full = fixed.FILTER.expand(table)
+    for p in range(1, 64):
+        assert list(full[64 - p]) == list(full[p][::-1])
+    assert all(-2048 <= c <= 2047 for c in eq)
 
 
 # Capture
@@ -212,7 +343,7 @@ def test_output_saturation():
 def test_row_zero_is_one_element():
     # Flat RF, identity filter, weight 512 (a = y): row 0 sums one element,
     # row 16 three (M = 1), except at the edge columns
-    sums = fixed.beamform_angle(flat(), descriptor(), 0, phase_sets(1))
+    sums = fixed.beamform_angle(flat(), descriptor(), 0, phase_sets(3))
     assert np.all(sums[:, 0] == 100)
     assert np.all(sums[1:127, 16] == 300)
     assert sums[0, 16] == 200
@@ -220,29 +351,30 @@ def test_row_zero_is_one_element():
 
 
 def test_delays_outside_acquisition_contribute_nothing():
-    # Row 0 reads tap n - 1 = -1. T0 of +-100 samples moves every tap out of [0, 64).
+    # Rows r < 16 have only d = 0 at delay r (t64 = 64 r), so tap 0 reads row r - 3.
+    # T0 of +-100 samples moves every tap out of [0, 64).
     sums = fixed.beamform_angle(flat(), descriptor(), 0, phase_sets(0))
-    assert np.all(sums[:, 0] == 0)
-    assert np.all(sums[:, 1] == 100)  # tx 0.5 + rx 0.5: n = 1, tap row 0
+    assert np.all(sums[:, 0:3] == 0)
+    assert np.all(sums[:, 3] == 100)
     for t0 in (100 * 256, -100 * 256):
-        assert np.all(fixed.beamform_angle(flat(), descriptor(t0=t0), 0, phase_sets(1)) == 0)
+        assert np.all(fixed.beamform_angle(flat(), descriptor(t0=t0), 0, phase_sets(3)) == 0)
 
 
 def test_dropped_angle_and_shift():
     desc = descriptor(sin=[0, 0], cos=[COS0, COS0], out_shift=1, dropped={1})
     raw = [flat(), flat(-4000)]
-    result = fixed.beamform(raw, desc, phase_sets(1))
+    result = fixed.beamform(raw, desc, phase_sets(3))
     assert np.all(result["acc"][0] == 100)
     assert np.all(result["pixels"][0] == 50)
 
 
 def test_phase_selects_set():
-    # Phase p reads tap n with gain p + 1 from flat 1024, so y = p + 1. F = 1/16
-    # gives M = 1 at row 1: d = 0 lands on phase 0, d = +-1 on tx 0.5 + rx 4.0311
-    # = 1168 / 256, so t16 = 73 (n = 4, phase 9) and y = 10.
-    coef = np.zeros((16, 4), dtype=np.int64)
-    coef[:, 1] = np.arange(1, 17)
-    sums = fixed.beamform_angle(flat(1024), descriptor(fnum=1), 0, coef)
-    assert sums[0, 0] == 1
-    assert sums[64, 1] == 21
-    assert sums[0, 1] == 11
+    # H[p][3] = 32 (p + 1) from flat 32 gives y = p + 1 up to phase 32, and 65 - p
+    # above it. F = 1/16 gives M = 1 at row 1: d = 0 lands on phase 0, d = +-1 on
+    # tx8 128 + rx8 1032, so t64 = 1162 >> 2 = 290 (n = 4, phase 34) and y = 31.
+    coef = np.zeros((33, 8), dtype=np.int64)
+    coef[:, 3] = 32 * np.arange(1, 34)
+    sums = fixed.beamform_angle(flat(32), descriptor(fnum=1), 0, coef)
+    assert np.all(sums[:, 0] == 1)
+    assert sums[64, 1] == 63
+    assert sums[0, 1] == 32
