@@ -23,6 +23,8 @@ module cbf_capture
     input  logic                                i_rst_n,
     // Arming and the capture set
     input  logic                                i_arm,
+    input  logic                                i_arm_go,
+    input  logic                                i_arm_hold,
     input  logic                                i_disarm,
     input  logic    [                LEN_W-1:0] i_acq_length,
     input  sample_t [         NUM_CHANNELS-1:0] i_offset,
@@ -127,6 +129,11 @@ module cbf_capture
   logic                   pending_arm_r;
   logic                   pending_disarm_r;
   logic                   disarm_held_r;
+  logic                   go_seen_r;
+  logic                   took_r;
+  logic                   end_due_r;
+  logic                   arm_waits;
+  logic                   arm_drop;
   logic                   sent_r;
   logic                   sent_arm_r;
   logic                   cmd_done;
@@ -136,6 +143,7 @@ module cbf_capture
   logic                   launch_ok;
   logic                   launch_arm;
   logic                   launch_disarm;
+  logic                   launch_end;
   logic    [EPOCHS_W-1:0] open_epochs_r;
   logic                   synth_r;
   logic                   acq_open_r;
@@ -300,23 +308,38 @@ module cbf_capture
   // stays set until the frame domain has disarmed again. Dropping it when the ARM
   // alone completes would show capture idle while the frame domain still takes
   // starts.
+  //
+  // An ARM is sent at its epoch start (i_arm_go), which comes the cycle after it is
+  // taken unless both coefficient sets are in use. While it waits, a DISARM command
+  // ends the open epoch, and a frame reset drops the arming before any epoch starts.
+  // The drop is taken only in a cycle with the hold asserted, because the register
+  // file starts no epoch behind such a cycle.
   assign o_arming = pending_arm_r || (sent_r && sent_arm_r) || disarm_held_r;
   assign o_armed = armed_r;
   assign arm_take = i_arm && !o_arming;
   assign disarm_take = i_disarm && !i_arm && ((o_arming && !disarm_held_r) || armed_r);
+  assign arm_waits = pending_arm_r && !go_seen_r && !i_arm_go && i_arm_hold;
+  assign arm_drop = arm_waits && rd_lost;
   assign launch_ok = rd_link && !sent_r && !synth_r;
-  assign launch_arm = launch_ok && pending_arm_r;
+  assign launch_arm = launch_ok && pending_arm_r && (go_seen_r || i_arm_go);
+  assign launch_end = launch_ok && arm_waits && end_due_r;
   assign launch_disarm = launch_ok && !pending_arm_r && pending_disarm_r;
   assign cmd_core = sent_arm_r ? '{arm: 1'b1, set: set_r} : '0;
 
   assign length_decoded = (i_acq_length == '0 || i_acq_length > len_t'(MAX_SAMPLES))
                         ? len_t'(MAX_SAMPLES) : i_acq_length;
 
+  // The set is taken with the ARM, and again at a later epoch start, so that an arming
+  // that waited takes the registers as they are when it proceeds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      set_r <= '0;
-    end else if (arm_take) begin
-      set_r <= '{length: length_decoded, eq: i_eq_coef, mask: i_mask, offset: i_offset};
+      set_r  <= '0;
+      took_r <= 1'b0;
+    end else begin
+      took_r <= arm_take;
+      if (arm_take || (i_arm_go && !took_r)) begin
+        set_r <= '{length: length_decoded, eq: i_eq_coef, mask: i_mask, offset: i_offset};
+      end
     end
   end
 
@@ -326,18 +349,28 @@ module cbf_capture
       pending_arm_r    <= 1'b0;
       pending_disarm_r <= 1'b0;
       disarm_held_r    <= 1'b0;
+      go_seen_r        <= 1'b0;
+      end_due_r        <= 1'b0;
       sent_r           <= 1'b0;
       sent_arm_r       <= 1'b0;
     end else begin
       if (cmd_done) begin
         sent_r <= 1'b0;
         if (sent_arm_r) armed_r <= !pending_disarm_r;
-        else disarm_held_r <= 1'b0;
+        else if (!pending_arm_r) disarm_held_r <= 1'b0;
       end
+      if (i_arm_go) go_seen_r <= 1'b1;
       if (launch_arm) begin
         sent_r        <= 1'b1;
         sent_arm_r    <= 1'b1;
         pending_arm_r <= 1'b0;
+        go_seen_r     <= 1'b0;
+        end_due_r     <= 1'b0;
+      end
+      if (launch_end) begin
+        sent_r     <= 1'b1;
+        sent_arm_r <= 1'b0;
+        end_due_r  <= 1'b0;
       end
       if (launch_disarm) begin
         sent_r           <= 1'b1;
@@ -348,6 +381,7 @@ module cbf_capture
         armed_r          <= 1'b0;
         pending_arm_r    <= 1'b1;
         pending_disarm_r <= 1'b0;
+        end_due_r        <= armed_r || pending_disarm_r;
       end
       if (disarm_take) begin
         armed_r          <= 1'b0;
@@ -355,12 +389,18 @@ module cbf_capture
         disarm_held_r    <= o_arming;
       end
       if (!rd_link) begin
-        armed_r <= 1'b0;
-        sent_r  <= 1'b0;
+        armed_r   <= 1'b0;
+        sent_r    <= 1'b0;
+        end_due_r <= 1'b0;
         if (!pending_arm_r && !arm_take) begin
           pending_disarm_r <= 1'b0;
           disarm_held_r    <= 1'b0;
         end
+      end
+      if (arm_drop) begin
+        pending_arm_r    <= 1'b0;
+        pending_disarm_r <= 1'b0;
+        disarm_held_r    <= 1'b0;
       end
     end
   end
@@ -469,6 +509,14 @@ module cbf_capture
   a_arm_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_armed && o_arming))
   else $error("capture armed and arming at once");
+
+  a_go_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm_go |-> pending_arm_r && !go_seen_r)
+  else $error("epoch start with no arming waiting for it");
+
+  a_end_while_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_end |-> !armed_r)
+  else $error("epoch end sent while capture is armed");
 
   a_open_in_epoch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,42 +4,42 @@
 // register, one at a time, and check it; DESC_HEAD moves on with its last beat. A
 // bad count or a read error halts the engine and frees the stage. Any other
 // descriptor waits there until the sequencer gives it a ticket, which starts the
-// next read. The sequencer keeps epochs, banks and tickets, and the record unit
-// keeps the ensembles from ticket to record.
+// next read. The sequencer keeps epochs, coefficient sets, banks and tickets, and
+// the record unit keeps the ensembles from ticket to record.
 module cbf_desc
   import cbf_pkg::*;
   import cbf_desc_pkg::*;
 #(
     parameter int COUNT_W     = 16,
-    parameter int EPOCH_SETS  = 2,
     parameter int EPOCH_QUEUE = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Registers
-    input  logic                                   i_enable,
-    input  logic                                   i_resume,
-    input  addr_t                                  i_desc_base,
-    input  ring_t                                  i_desc_size,
-    input  ring_t                                  i_desc_tail,
-    input  addr_t                                  i_cpl_base,
-    input  ring_t                                  i_cpl_size,
-    input  ring_t                                  i_cpl_tail,
-    input  logic                                   i_epoch_start,
-    input  logic  [     EPOCH_W-1:0]               i_epoch,
-    input  coef_t [  NUM_PHASES-1:0][NUM_TAPS-1:0] i_epoch_coef,
-    output logic                                   o_halted,
-    output logic  [HALT_CAUSE_W-1:0]               o_halt_cause,
-    output logic                                   o_busy,
-    output ring_t                                  o_desc_head,
-    output ring_t                                  o_cpl_head,
-    output logic                                   o_irq_record,
-    output logic                                   o_irq_halt,
-    output logic                                   o_irq_error,
-    output logic                                   o_cnt_ensembles,
-    output logic                                   o_cnt_aborted,
-    output logic  [     COUNT_W-1:0]               o_cnt_out_sat,
+    input  logic                           i_enable,
+    input  logic                           i_resume,
+    input  addr_t                          i_desc_base,
+    input  ring_t                          i_desc_size,
+    input  ring_t                          i_desc_tail,
+    input  addr_t                          i_cpl_base,
+    input  ring_t                          i_cpl_size,
+    input  ring_t                          i_cpl_tail,
+    input  logic                           i_epoch_start,
+    input  logic        [     EPOCH_W-1:0] i_epoch,
+    input  coef_table_t                    i_interp_coef,
+    output logic                           o_arm_hold,
+    output logic                           o_halted,
+    output logic        [HALT_CAUSE_W-1:0] o_halt_cause,
+    output logic                           o_busy,
+    output ring_t                          o_desc_head,
+    output ring_t                          o_cpl_head,
+    output logic                           o_irq_record,
+    output logic                           o_irq_halt,
+    output logic                           o_irq_error,
+    output logic                           o_cnt_ensembles,
+    output logic                           o_cnt_aborted,
+    output logic        [     COUNT_W-1:0] o_cnt_out_sat,
 
     // Capture
     input logic               i_start,
@@ -58,12 +58,13 @@ module cbf_desc
     output tag_t    o_abort_tag,
 
     // Datapath
-    output cfg_bank_t [      1:0] o_cfg,
-    output logic      [      1:0] o_cfg_load,
-    input  logic      [      1:0] i_cfg_ready,
-    input  logic                  i_sat_valid,
-    input  tag_t                  i_sat_tag,
-    input  logic      [SAT_W-1:0] i_sat_count,
+    output coef_table_t [      1:0] o_coef_set,
+    output cfg_bank_t   [      1:0] o_cfg,
+    output logic        [      1:0] o_cfg_load,
+    input  logic        [      1:0] i_cfg_ready,
+    input  logic                    i_sat_valid,
+    input  tag_t                    i_sat_tag,
+    input  logic        [SAT_W-1:0] i_sat_count,
 
     // Image port
     output logic                 o_rd_valid,
@@ -214,12 +215,13 @@ module cbf_desc
   ens_info_t open_info;
   logic      bank_free_valid;
   logic      bank_free;
+  logic      retire_valid;
+  logic      retire_set;
   ord_t      next_ord;
 
   assign next_ord = stage_busy_r ? stage_ord_r : taken_r;
 
   cbf_desc_seq #(
-      .EPOCH_SETS (EPOCH_SETS),
       .EPOCH_QUEUE(EPOCH_QUEUE)
   ) u_seq (
       .i_clk            (i_clk),
@@ -239,7 +241,11 @@ module cbf_desc
       .i_epoch_end_total(i_epoch_end_total),
       .i_epoch_start    (i_epoch_start),
       .i_epoch          (i_epoch),
-      .i_epoch_coef     (i_epoch_coef),
+      .i_interp_coef    (i_interp_coef),
+      .o_coef_set       (o_coef_set),
+      .o_arm_hold       (o_arm_hold),
+      .i_retire_valid   (retire_valid),
+      .i_retire_set     (retire_set),
       .o_cfg            (o_cfg),
       .o_cfg_load       (o_cfg_load),
       .i_cfg_ready      (i_cfg_ready),
@@ -276,6 +282,8 @@ module cbf_desc
       .o_abort_tag      (o_abort_tag),
       .o_bank_free_valid(bank_free_valid),
       .o_bank_free      (bank_free),
+      .o_retire_valid   (retire_valid),
+      .o_retire_set     (retire_set),
       .i_sat_valid      (i_sat_valid),
       .i_sat_tag        (i_sat_tag),
       .i_sat_count      (i_sat_count),

@@ -25,14 +25,14 @@ module cbf_desc_check
     output logic o_count_ok,
     output logic o_accept,
 
-    // Staged fields; the coefficients are left zero
+    // Staged fields; the coefficient set is named later
     output cfg_bank_t              o_desc,
     output logic                   o_irq,
     output logic      [WORD_W-1:0] o_user
 );
 
-  // Band-span bound: TX_ROWS + 12 <= 512 and K <= (500 - TX_ROWS) * FNUM * 32
-  localparam int SPAN_MARGIN = 12;
+  // Band-span bound: TX_ROWS + 16 <= 512 and K <= (496 - TX_ROWS) * FNUM * 32
+  localparam int SPAN_MARGIN = 16;
   localparam int SPAN_LIMIT = BUF_DEPTH - SPAN_MARGIN;
   localparam int K_BOUND_SHIFT = 5;
   localparam int ROUND_SHIFT = 11;
@@ -124,7 +124,7 @@ module cbf_desc_check
       desc_r.first_row <= words[W_ROWS][ROW_W-1:0];
       desc_r.row_count <= row_count_in;
       desc_r.image_base <= {words[W_BASE_HIGH][AXI_ADDR_W-WORD_W-1:0], words[W_BASE_LOW]};
-      desc_r.coef <= '0;
+      desc_r.coef_set <= 1'b0;
       irq_r <= words[W_FLAGS][0];
       user_r <= words[W_USER];
 
@@ -316,7 +316,7 @@ module cbf_desc_check
     room_r     <= ROOM_W'(SPAN_LIMIT) - ROOM_W'(tx_rows_r);
   end
 
-  // Finish 3: (500 - TX_ROWS) * FNUM
+  // Finish 3: (496 - TX_ROWS) * FNUM
   logic [BOUND_W-1:0] bound_r;
   logic room_fit_3_r;
 

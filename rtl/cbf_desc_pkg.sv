@@ -47,6 +47,7 @@ package cbf_desc_pkg;
   typedef struct packed {
     ens_kind_e kind;
     logic bank;
+    logic coef_set;
     logic own_status_valid;  // INVALID or EPOCH_END, decided by the engine
     status_e own_status;
     logic [EPOCH_W-1:0] epoch;

@@ -36,6 +36,10 @@ module cbf_desc_record
     output logic  o_bank_free_valid,
     output logic  o_bank_free,
 
+    // Ensemble retired, with its coefficient set
+    output logic o_retire_valid,
+    output logic o_retire_set,
+
     // Saturated pixels of each output beat
     input logic             i_sat_valid,
     input tag_t             i_sat_tag,
@@ -305,6 +309,19 @@ module cbf_desc_record
       rec_data_r[WORD_USER*WORD_W+:WORD_W] <= oldest.user;
       rec_data_r[WORD_CYCLES*WORD_W+:WORD_W] <= now_r - start_r[oldest_slot];
     end
+  end
+
+  // Retirement, for the coefficient set bookkeeping
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_retire_valid <= 1'b0;
+    end else begin
+      o_retire_valid <= retire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retire) o_retire_set <= oldest.coef_set;
   end
 
   assign o_rec_valid = state_r == REC_SEND;

@@ -1,4 +1,5 @@
-// Epoch bookkeeping, sequence numbers, configuration banks and tickets
+// Epoch bookkeeping, sequence numbers, coefficient sets, configuration banks and
+// tickets
 
 // The staged descriptor takes the next sequence numbers of the consumption epoch,
 // and epoch ends wait in a queue with their start count T and the descriptor ordinal
@@ -7,16 +8,15 @@
 // goes out once all its starts are in. Decisions use a snapshot of the epoch state
 // registered the cycle before, and every ticket or load is followed by a settle
 // cycle, so a decision never sees its own previous action half applied; newer starts
-// and epoch ends can only turn a wait into a decision.
+// and epoch ends can only turn a wait into a decision. Each arming takes whichever of
+// the two coefficient sets is free and holds it until the engine has left its epoch
+// and the last ensemble opened in it has retired.
 module cbf_desc_seq
   import cbf_pkg::*;
   import cbf_desc_pkg::*;
 #(
-    // Coefficient sets kept, by epoch number modulo EPOCH_SETS
-    parameter  int EPOCH_SETS  = 2,
     // Epoch ends waiting for the engine
     parameter  int EPOCH_QUEUE = 4,
-    localparam int SET_W       = $clog2(EPOCH_SETS),
     localparam int EQ_W        = $clog2(EPOCH_QUEUE),
     localparam int EQ_COUNT_W  = $clog2(EPOCH_QUEUE + 1)
 ) (
@@ -40,10 +40,14 @@ module cbf_desc_seq
     input logic [EPOCH_W-1:0] i_epoch_end_epoch,
     input logic [  SEQ_W-1:0] i_epoch_end_total,
 
-    // Epoch coefficient sets
-    input logic                                 i_epoch_start,
-    input logic  [   EPOCH_W-1:0]               i_epoch,
-    input coef_t [NUM_PHASES-1:0][NUM_TAPS-1:0] i_epoch_coef,
+    // Coefficient sets
+    input  logic                      i_epoch_start,
+    input  logic        [EPOCH_W-1:0] i_epoch,
+    input  coef_table_t               i_interp_coef,
+    output coef_table_t [        1:0] o_coef_set,
+    output logic                      o_arm_hold,
+    input  logic                      i_retire_valid,
+    input  logic                      i_retire_set,
 
     // Configuration banks
     output cfg_bank_t [1:0] o_cfg,
@@ -66,7 +70,7 @@ module cbf_desc_seq
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [EPOCH_W-1:0] epoch_t;
-  typedef coef_t [NUM_PHASES-1:0][NUM_TAPS-1:0] coef_set_t;
+  typedef logic [ACTIVE_COUNT_W-1:0] active_count_t;
 
   typedef enum logic [1:0] {
     SEQ_DECIDE,
@@ -75,7 +79,6 @@ module cbf_desc_seq
   } seq_state_e;
 
   initial begin
-    if (EPOCH_SETS < 2 || EPOCH_SETS != 2 ** SET_W) $error("EPOCH_SETS must be a power of two");
     if (EPOCH_QUEUE < 2 || EPOCH_QUEUE != 2 ** EQ_W) $error("EPOCH_QUEUE must be a power of two");
   end
 
@@ -126,35 +129,30 @@ module cbf_desc_seq
     end
   end
 
-  // Coefficient sets
-  coef_set_t [EPOCH_SETS-1:0] coef_set_r;
-  epoch_t    [EPOCH_SETS-1:0] set_epoch_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_epoch_r <= '0;
-    end else if (i_epoch_start) begin
-      set_epoch_r[i_epoch[SET_W-1:0]] <= i_epoch;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_epoch_start) begin
-      coef_set_r[i_epoch[SET_W-1:0]] <= i_epoch_coef;
-    end
-  end
-
   // Consumption cursor
-  epoch_t cons_epoch_r;
-  seq_t   cons_seq_r;
+  epoch_t              cons_epoch_r;
+  seq_t                cons_seq_r;
+
+  // Coefficient sets
+  coef_table_t   [1:0] coef_set_r;
+  logic          [1:0] set_used_r;
+  epoch_t        [1:0] set_epoch_r;
+  active_count_t [1:0] set_open_r;
+  logic          [1:0] set_free;
+  logic          [1:0] set_current;
+  epoch_t        [1:0] set_age;
+  logic                take_set;
+  logic                cons_set;
+  logic                cons_has_set;
+  logic                opens_set;
 
   // Snapshot of the epoch state
-  logic   ended_q;
-  seq_t   total_q;
-  seq_t   avail_q;
-  logic   before_tail_q;
-  ord_t   tail_gap;
-  seq_t   seen;
+  logic                ended_q;
+  seq_t                total_q;
+  seq_t                avail_q;
+  logic                before_tail_q;
+  ord_t                tail_gap;
+  seq_t                seen;
 
   assign seen = (eq_count_r != '0) ? eq_total_r[eq_head_r] : start_count_r;
   assign tail_gap = eq_tail_r[eq_head_r] - i_next_ord;
@@ -298,6 +296,7 @@ module cbf_desc_seq
 
       info_r.kind             <= go_kind;
       info_r.bank             <= stage_bank_r;
+      info_r.coef_set         <= cons_set;
       info_r.own_status_valid <= go_cut || go_skip;
       info_r.own_status       <= i_stage_accept ? STATUS_EPOCH_END : STATUS_INVALID;
       info_r.epoch            <= cons_epoch_r;
@@ -314,6 +313,49 @@ module cbf_desc_seq
   assign o_open_valid   = opens;
   assign o_open_info    = info_r;
   assign o_stage_take   = opens;
+  assign opens_set      = info_r.coef_set;
+
+  // Coefficient set bookkeeping
+  // A set is taken by the epoch start of an arming and freed once the cursor has moved
+  // past its epoch and every ensemble opened with it has retired. Only the arming
+  // waits for a free set, so the copy never lands on a set that a bank still reads.
+  assign take_set       = set_used_r[0];
+
+  for (genvar s = 0; s < 2; s++) begin : g_set
+    assign set_age[s] = cons_epoch_r - set_epoch_r[s];
+    assign set_current[s] = set_used_r[s] && set_age[s] == '0;
+    assign set_free[s]    = set_used_r[s] && set_age[s] != '0 && !set_age[s][EPOCH_W-1]
+                         && set_open_r[s] == '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        set_used_r[s]  <= 1'b0;
+        set_epoch_r[s] <= '0;
+        set_open_r[s]  <= '0;
+      end else begin
+        if (set_free[s]) begin
+          set_used_r[s] <= 1'b0;
+        end
+        if (i_epoch_start && take_set == 1'(s)) begin
+          set_used_r[s]  <= 1'b1;
+          set_epoch_r[s] <= i_epoch;
+        end
+        set_open_r[s] <= set_open_r[s] + active_count_t'(opens && opens_set == 1'(s))
+                       - active_count_t'(i_retire_valid && i_retire_set == 1'(s));
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_epoch_start && take_set == 1'(s)) begin
+        coef_set_r[s] <= i_interp_coef;
+      end
+    end
+  end
+
+  assign cons_set     = set_current[1];
+  assign cons_has_set = set_current != '0;
+  assign o_coef_set   = coef_set_r;
+  assign o_arm_hold   = set_used_r == 2'b11;
 
   // Bank state
   logic [1:0] cfg_load_r;
@@ -351,14 +393,14 @@ module cbf_desc_seq
     end
   end
 
-  // Bank contents: the staged descriptor with its epoch's coefficients
+  // Bank contents: the staged descriptor and the coefficient set of its epoch
   cfg_bank_t [1:0] cfg_r;
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < 2; b++) begin
       if (go_load && bank_pick == 1'(b)) begin
-        cfg_r[b]      <= i_stage_desc;
-        cfg_r[b].coef <= coef_set_r[cons_epoch_r[SET_W-1:0]];
+        cfg_r[b]          <= i_stage_desc;
+        cfg_r[b].coef_set <= cons_set;
       end
     end
   end
@@ -397,11 +439,30 @@ module cbf_desc_seq
                    i_epoch_end_valid |-> i_epoch_end_total == start_count_r)
   else $error("epoch end count differs from the starts seen");
 
-  // The coefficient set of the consumption epoch was not overwritten by a later epoch
-  a_coef_set :
+  // Coefficient sets: an arming finds one free, and every bank and ensemble of an epoch
+  // names the set its arming took
+  a_set_taken_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_start |-> !o_arm_hold)
+  else $error("arming took a coefficient set while both were in use");
+
+  a_set_of_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go_load |-> cons_has_set)
+  else $error("bank loaded in an epoch that holds no coefficient set");
+
+  a_set_of_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   go_load |-> set_epoch_r[cons_epoch_r[SET_W-1:0]] == cons_epoch_r)
-  else $error("coefficient set of the epoch lost: more than EPOCH_SETS epochs open");
+                   opens |-> set_used_r[opens_set] && set_epoch_r[opens_set] == ticket_r.epoch)
+  else $error("ensemble opened without the coefficient set of its epoch");
+
+  a_set_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_retire_valid |-> set_open_r[i_retire_set] != '0)
+  else $error("ensemble retired from a coefficient set with none open");
+
+  a_set_single_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   set_used_r == 2'b11 |-> set_epoch_r[0] != set_epoch_r[1])
+  else $error("two coefficient sets held by one epoch");
 
   // A RUN ticket follows its bank's load and derivation, and the bank is not reloaded
   // until the done of the ensemble using it

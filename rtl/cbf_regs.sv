@@ -4,8 +4,11 @@
 // The address is decoded in the setup phase, and the read data, the error and the
 // write select are registered there, so a read returns the value of the setup cycle,
 // before any increment in that cycle. CTRL.ARM leaves as a pulse. When it is taken
-// (no arming in progress, the rule the capture unit applies too) the epoch number
-// steps and the interpolation coefficients are copied into the epoch set.
+// (no arming in progress, the rule the capture unit applies too) the arming proceeds
+// with the epoch-start pulse, at once or, while the engine holds both coefficient
+// sets, once one of them is free. The epoch number steps with that pulse, the engine
+// copies the shadow coefficients on it, and capture takes its settings again if the
+// arming had to wait.
 module cbf_regs
   import cbf_pkg::*;
 #(
@@ -14,72 +17,73 @@ module cbf_regs
     localparam int HALT_CAUSE_W = 3,
     localparam int MASK_WORDS = (NUM_CHANNELS + APB_DATA_W - 1) / APB_DATA_W
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // APB4 subordinate
-    input  logic                                     i_psel,
-    input  logic                                     i_penable,
-    input  logic                                     i_pwrite,
-    input  logic    [  APB_ADDR_W-1:0]               i_paddr,
-    input  logic    [  APB_DATA_W-1:0]               i_pwdata,
-    input  logic    [APB_DATA_W/8-1:0]               i_pstrb,
-    input  logic    [             2:0]               i_pprot,
-    output logic    [  APB_DATA_W-1:0]               o_prdata,
-    output logic                                     o_pready,
-    output logic                                     o_pslverr,
-    output logic                                     o_irq,
+    input  logic                           i_psel,
+    input  logic                           i_penable,
+    input  logic                           i_pwrite,
+    input  logic        [  APB_ADDR_W-1:0] i_paddr,
+    input  logic        [  APB_DATA_W-1:0] i_pwdata,
+    input  logic        [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic        [             2:0] i_pprot,
+    output logic        [  APB_DATA_W-1:0] o_prdata,
+    output logic                           o_pready,
+    output logic                           o_pslverr,
+    output logic                           o_irq,
     // Controls
-    output logic                                     o_enable,
-    output logic                                     o_arm,
-    output logic                                     o_disarm,
-    output logic                                     o_resume,
+    output logic                           o_enable,
+    output logic                           o_arm,
+    output logic                           o_disarm,
+    output logic                           o_resume,
     // Status
-    input  logic                                     i_armed,
-    input  logic                                     i_arming,
-    input  logic                                     i_halted,
-    input  logic    [HALT_CAUSE_W-1:0]               i_halt_cause,
-    input  logic                                     i_busy,
-    input  logic    [      RING_W-1:0]               i_desc_head,
-    input  logic    [      RING_W-1:0]               i_cpl_head,
+    input  logic                           i_armed,
+    input  logic                           i_arming,
+    input  logic                           i_halted,
+    input  logic        [HALT_CAUSE_W-1:0] i_halt_cause,
+    input  logic                           i_busy,
+    input  logic                           i_arm_hold,
+    input  logic        [      RING_W-1:0] i_desc_head,
+    input  logic        [      RING_W-1:0] i_cpl_head,
     // Interrupt events
-    input  logic                                     i_irq_record,
-    input  logic                                     i_irq_halt,
-    input  logic                                     i_irq_drop,
-    input  logic                                     i_irq_discard,
-    input  logic                                     i_irq_error,
+    input  logic                           i_irq_record,
+    input  logic                           i_irq_halt,
+    input  logic                           i_irq_drop,
+    input  logic                           i_irq_discard,
+    input  logic                           i_irq_error,
     // Counter increments
-    input  logic                                     i_cnt_captured,
-    input  logic    [     COUNT_W-1:0]               i_cnt_drop_ring,
-    input  logic    [     COUNT_W-1:0]               i_cnt_drop_fifo,
-    input  logic                                     i_cnt_write_err,
-    input  logic    [     COUNT_W-1:0]               i_cnt_discarded,
-    input  logic    [     COUNT_W-1:0]               i_cnt_ignored,
-    input  logic    [     COUNT_W-1:0]               i_cnt_capture_sat,
-    input  logic    [     COUNT_W-1:0]               i_cnt_out_sat,
-    input  logic                                     i_cnt_ensembles,
-    input  logic                                     i_cnt_aborted,
-    input  logic                                     i_perf_busy,
-    input  logic                                     i_perf_starved,
-    input  logic                                     i_perf_angles,
-    input  logic                                     i_perf_stall_rows,
-    input  logic                                     i_perf_stall_out,
+    input  logic                           i_cnt_captured,
+    input  logic        [     COUNT_W-1:0] i_cnt_drop_ring,
+    input  logic        [     COUNT_W-1:0] i_cnt_drop_fifo,
+    input  logic                           i_cnt_write_err,
+    input  logic        [     COUNT_W-1:0] i_cnt_discarded,
+    input  logic        [     COUNT_W-1:0] i_cnt_ignored,
+    input  logic        [     COUNT_W-1:0] i_cnt_capture_sat,
+    input  logic        [     COUNT_W-1:0] i_cnt_out_sat,
+    input  logic                           i_cnt_ensembles,
+    input  logic                           i_cnt_aborted,
+    input  logic                           i_perf_busy,
+    input  logic                           i_perf_starved,
+    input  logic                           i_perf_angles,
+    input  logic                           i_perf_stall_rows,
+    input  logic                           i_perf_stall_out,
     // Ring configuration
-    output addr_t                                    o_acq_base,
-    output addr_t                                    o_desc_base,
-    output logic    [      RING_W-1:0]               o_desc_size,
-    output logic    [      RING_W-1:0]               o_desc_tail,
-    output addr_t                                    o_cpl_base,
-    output logic    [      RING_W-1:0]               o_cpl_size,
-    output logic    [      RING_W-1:0]               o_cpl_tail,
+    output addr_t                          o_acq_base,
+    output addr_t                          o_desc_base,
+    output logic        [      RING_W-1:0] o_desc_size,
+    output logic        [      RING_W-1:0] o_desc_tail,
+    output addr_t                          o_cpl_base,
+    output logic        [      RING_W-1:0] o_cpl_size,
+    output logic        [      RING_W-1:0] o_cpl_tail,
     // Capture set, live register values
-    output logic    [       LEN_W-1:0]               o_acq_length,
-    output sample_t [NUM_CHANNELS-1:0]               o_offset,
-    output logic    [NUM_CHANNELS-1:0]               o_mask,
-    output coef_t   [NUM_EQ_COEFS-1:0]               o_eq_coef,
-    // Epoch set, taken when an ARM is accepted
-    output logic                                     o_epoch_start,
-    output logic    [     EPOCH_W-1:0]               o_epoch,
-    output coef_t   [  NUM_PHASES-1:0][NUM_TAPS-1:0] o_epoch_coef
+    output logic        [       LEN_W-1:0] o_acq_length,
+    output sample_t     [NUM_CHANNELS-1:0] o_offset,
+    output logic        [NUM_CHANNELS-1:0] o_mask,
+    output coef_t       [NUM_EQ_COEFS-1:0] o_eq_coef,
+    // Interpolation shadow registers and the epoch
+    output coef_table_t                    o_interp_coef,
+    output logic                           o_epoch_start,
+    output logic        [     EPOCH_W-1:0] o_epoch
 );
 
   localparam int WORD_W = APB_ADDR_W - 2;
@@ -107,7 +111,7 @@ module cbf_regs
   localparam int BASE_HIGH_W = AXI_ADDR_W - APB_DATA_W;
 
   // Reset and constant values
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'hCBF0_0100;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'hCBF0_0200;
   localparam logic [LEN_W-1:0] ACQ_LENGTH_RESET = LEN_W'(2560);
   localparam coef_t EQ_CENTER_RESET = coef_t'(1 << COEF_FRAC);
   localparam logic [APB_DATA_W-1:0] PARAM_VALUE = {
@@ -169,7 +173,7 @@ module cbf_regs
   localparam word_t WORD_EQ_FIRST = word_t'('h310 >> 2);
   localparam word_t WORD_EQ_LAST = WORD_EQ_FIRST + word_t'(NUM_EQ_COEFS - 1);
   localparam word_t WORD_INTERP_FIRST = word_t'('h400 >> 2);
-  localparam word_t WORD_INTERP_LAST = WORD_INTERP_FIRST + word_t'(NUM_PHASES * NUM_TAPS - 1);
+  localparam word_t WORD_INTERP_LAST = WORD_INTERP_FIRST + word_t'(COEF_SETS * NUM_TAPS - 1);
 
   // Index bits of the register arrays
   localparam int COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
@@ -178,7 +182,8 @@ module cbf_regs
   localparam int EQ_INDEX_W = $clog2(NUM_EQ_COEFS);
   localparam int EQ_READ_WORDS = 1 << EQ_INDEX_W;
   localparam int TAP_INDEX_W = $clog2(NUM_TAPS);
-  localparam int COEF_INDEX_W = PHASE_W + TAP_INDEX_W;
+  localparam int COEF_INDEX_W = COEF_SET_W + TAP_INDEX_W;
+  localparam int INTERP_READ_SETS = 1 << COEF_SET_W;
   localparam int MASK_WORD_BITS = (NUM_CHANNELS < APB_DATA_W) ? NUM_CHANNELS : APB_DATA_W;
   localparam int INDEX_W = (CHANNEL_W > COEF_INDEX_W) ? CHANNEL_W : COEF_INDEX_W;
 
@@ -211,70 +216,73 @@ module cbf_regs
   end
 
   // APB pipeline
-  logic                                                    setup;
-  logic                                                    access;
-  logic                                                    write_full;
-  word_t                                                   setup_word;
-  logic     [                   INDEX_W-1:0]               setup_index;
-  logic     [                APB_DATA_W-1:0]               read_data;
-  logic                                                    read_mapped;
-  select_e                                                 read_select;
-  logic                                                    ready_r;
-  logic     [                APB_DATA_W-1:0]               prdata_r;
-  logic                                                    slverr_r;
-  select_e                                                 select_r;
-  logic     [                   INDEX_W-1:0]               index_r;
-  select_e                                                 write_select;
+  logic                                                       setup;
+  logic                                                       access;
+  logic                                                       write_full;
+  word_t                                                      setup_word;
+  logic        [                   INDEX_W-1:0]               setup_index;
+  logic        [                APB_DATA_W-1:0]               read_data;
+  logic                                                       read_mapped;
+  select_e                                                    read_select;
+  logic                                                       ready_r;
+  logic        [                APB_DATA_W-1:0]               prdata_r;
+  logic                                                       slverr_r;
+  select_e                                                    select_r;
+  logic        [                   INDEX_W-1:0]               index_r;
+  select_e                                                    write_select;
 
   // Registers
-  logic                                                    enable_r;
-  logic                                                    arm_r;
-  logic                                                    disarm_r;
-  logic                                                    resume_r;
-  logic     [                     IRQ_W-1:0]               irq_status_r;
-  logic     [                     IRQ_W-1:0]               irq_status_nxt;
-  logic     [                     IRQ_W-1:0]               irq_enable_r;
-  logic     [                     IRQ_W-1:0]               irq_enable_nxt;
-  logic     [                     IRQ_W-1:0]               irq_set;
-  logic     [                     IRQ_W-1:0]               irq_clear;
-  logic                                                    irq_r;
-  logic     [                     LEN_W-1:0]               acq_length_r;
-  logic     [     APB_DATA_W-1:ACQ_BASE_LSB]               acq_base_low_r;
-  logic     [               BASE_HIGH_W-1:0]               acq_base_high_r;
-  logic     [    APB_DATA_W-1:RING_BASE_LSB]               desc_base_low_r;
-  logic     [               BASE_HIGH_W-1:0]               desc_base_high_r;
-  logic     [                    RING_W-1:0]               desc_size_r;
-  logic     [                    RING_W-1:0]               desc_tail_r;
-  logic     [    APB_DATA_W-1:RING_BASE_LSB]               cpl_base_low_r;
-  logic     [               BASE_HIGH_W-1:0]               cpl_base_high_r;
-  logic     [                    RING_W-1:0]               cpl_size_r;
-  logic     [                    RING_W-1:0]               cpl_tail_r;
-  sample_t  [              NUM_CHANNELS-1:0]               offset_r;
-  logic     [              NUM_CHANNELS-1:0]               mask_r;
-  logic     [MASK_READ_WORDS*APB_DATA_W-1:0]               mask_words;
-  coef_t    [              NUM_EQ_COEFS-1:0]               eq_r;
-  coef_t    [             EQ_READ_WORDS-1:0]               eq_words;
-  coef_t    [                NUM_PHASES-1:0][NUM_TAPS-1:0] interp_r;
+  logic                                                       enable_r;
+  logic                                                       arm_r;
+  logic                                                       disarm_r;
+  logic                                                       resume_r;
+  logic        [                     IRQ_W-1:0]               irq_status_r;
+  logic        [                     IRQ_W-1:0]               irq_status_nxt;
+  logic        [                     IRQ_W-1:0]               irq_enable_r;
+  logic        [                     IRQ_W-1:0]               irq_enable_nxt;
+  logic        [                     IRQ_W-1:0]               irq_set;
+  logic        [                     IRQ_W-1:0]               irq_clear;
+  logic                                                       irq_r;
+  logic        [                     LEN_W-1:0]               acq_length_r;
+  logic        [     APB_DATA_W-1:ACQ_BASE_LSB]               acq_base_low_r;
+  logic        [               BASE_HIGH_W-1:0]               acq_base_high_r;
+  logic        [    APB_DATA_W-1:RING_BASE_LSB]               desc_base_low_r;
+  logic        [               BASE_HIGH_W-1:0]               desc_base_high_r;
+  logic        [                    RING_W-1:0]               desc_size_r;
+  logic        [                    RING_W-1:0]               desc_tail_r;
+  logic        [    APB_DATA_W-1:RING_BASE_LSB]               cpl_base_low_r;
+  logic        [               BASE_HIGH_W-1:0]               cpl_base_high_r;
+  logic        [                    RING_W-1:0]               cpl_size_r;
+  logic        [                    RING_W-1:0]               cpl_tail_r;
+  sample_t     [              NUM_CHANNELS-1:0]               offset_r;
+  logic        [              NUM_CHANNELS-1:0]               mask_r;
+  logic        [MASK_READ_WORDS*APB_DATA_W-1:0]               mask_words;
+  coef_t       [              NUM_EQ_COEFS-1:0]               eq_r;
+  coef_t       [             EQ_READ_WORDS-1:0]               eq_words;
+  coef_table_t                                                interp_r;
+  coef_t       [          INTERP_READ_SETS-1:0][NUM_TAPS-1:0] interp_words;
 
-  // Epoch set
-  logic                                                    arm_take;
-  logic                                                    epoch_start_r;
-  logic     [                   EPOCH_W-1:0]               epoch_r;
-  coef_t    [                NUM_PHASES-1:0][NUM_TAPS-1:0] epoch_coef_r;
+  // Epoch
+  logic                                                       arm_take;
+  logic                                                       arm_due;
+  logic                                                       arm_go;
+  logic                                                       arm_wait_r;
+  logic                                                       epoch_start_r;
+  logic        [                   EPOCH_W-1:0]               epoch_r;
 
   // Counters
-  counter_t [              NUM_COUNTERS-1:0]               counter_r;
-  count_t   [              NUM_COUNTERS-1:0]               counter_inc;
-  logic     [                APB_DATA_W-1:0]               status_value;
-  logic     [           COUNTER_INDEX_W-1:0]               counter_index;
-  logic     [                 CHANNEL_W-1:0]               offset_index;
-  logic     [              MASK_INDEX_W-1:0]               mask_index;
-  logic     [                EQ_INDEX_W-1:0]               eq_index;
-  logic     [              COEF_INDEX_W-1:0]               coef_index;
-  phase_t                                                  coef_phase;
-  logic     [               TAP_INDEX_W-1:0]               coef_tap;
-  phase_t                                                  write_phase;
-  logic     [               TAP_INDEX_W-1:0]               write_tap;
+  counter_t    [              NUM_COUNTERS-1:0]               counter_r;
+  count_t      [              NUM_COUNTERS-1:0]               counter_inc;
+  logic        [                APB_DATA_W-1:0]               status_value;
+  logic        [           COUNTER_INDEX_W-1:0]               counter_index;
+  logic        [                 CHANNEL_W-1:0]               offset_index;
+  logic        [              MASK_INDEX_W-1:0]               mask_index;
+  logic        [                EQ_INDEX_W-1:0]               eq_index;
+  logic        [              COEF_INDEX_W-1:0]               coef_index;
+  logic        [                COEF_SET_W-1:0]               coef_phase;
+  logic        [               TAP_INDEX_W-1:0]               coef_tap;
+  logic        [                COEF_SET_W-1:0]               write_phase;
+  logic        [               TAP_INDEX_W-1:0]               write_tap;
 
   // Phases of a transfer
   assign setup = i_psel && !i_penable;
@@ -295,10 +303,10 @@ module cbf_regs
   assign coef_tap = coef_index[TAP_INDEX_W-1:0];
 
   // An arming taken this cycle shows at once, so a read right behind the ARM write
-  // never sees the old epoch as armed
+  // never sees the old epoch as armed. The epoch number moves on with the epoch start.
   logic [EPOCH_W-1:0] status_epoch;
 
-  assign status_epoch = arm_take ? epoch_r + 1'b1 : epoch_r;
+  assign status_epoch = arm_go ? epoch_r + 1'b1 : epoch_r;
   assign status_value = {
     {(APB_DATA_W - 2 * STATUS_EPOCH_W) {1'b0}},
     status_epoch[STATUS_EPOCH_W-1:0],
@@ -398,7 +406,7 @@ module cbf_regs
       end
       [WORD_INTERP_FIRST : WORD_INTERP_LAST]: begin
         setup_index[COEF_INDEX_W-1:0] = coef_index;
-        read_data = APB_DATA_W'(unsigned'(interp_r[coef_phase][coef_tap]));
+        read_data = APB_DATA_W'(unsigned'(interp_words[coef_phase][coef_tap]));
         read_select = SEL_INTERP;
       end
       default: read_mapped = 1'b0;
@@ -553,27 +561,34 @@ module cbf_regs
     mask_words[NUM_CHANNELS-1:0] = mask_r;
     eq_words                     = '0;
     eq_words[NUM_EQ_COEFS-1:0]   = eq_r;
+    interp_words                 = '0;
+    interp_words[COEF_SETS-1:0]  = interp_r;
   end
 
-  // Epoch set
-  assign arm_take      = arm_r && !i_arming;
-  assign o_epoch_start = epoch_start_r;
-  assign o_epoch       = epoch_r;
-  assign o_epoch_coef  = epoch_coef_r;
+  assign o_interp_coef = interp_r;
+
+  // Epoch number and start
+  // An arming that finds both coefficient sets in use waits here while capture keeps
+  // it pending. Capture drops it on a frame reset only in a cycle with the hold
+  // asserted, so no start pulse follows a dropped arming.
+  assign arm_take = arm_r && !i_arming;
+  assign arm_due = arm_take || (arm_wait_r && i_arming);
+  assign arm_go = arm_due && !i_arm_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      arm_wait_r    <= 1'b0;
       epoch_start_r <= 1'b0;
       epoch_r       <= '0;
-      epoch_coef_r  <= '0;
     end else begin
-      epoch_start_r <= arm_take;
-      if (arm_take) begin
-        epoch_r      <= epoch_r + 1'b1;
-        epoch_coef_r <= interp_r;
-      end
+      arm_wait_r    <= arm_due && i_arm_hold;
+      epoch_start_r <= arm_go;
+      if (arm_go) epoch_r <= epoch_r + 1'b1;
     end
   end
+
+  assign o_epoch_start                = epoch_start_r;
+  assign o_epoch                      = epoch_r;
 
   // Counters
   assign counter_inc[CNT_CAPTURED]    = count_t'(i_cnt_captured);

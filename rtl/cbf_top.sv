@@ -133,9 +133,9 @@ module cbf_top
   sample_t [NUM_CHANNELS-1:0]                offset;
   logic    [NUM_CHANNELS-1:0]                mask;
   coef_t   [NUM_EQ_COEFS-1:0]                eq_coef;
+  coef_table_t                               interp_coef;
   logic                                      epoch_start;
   logic    [EPOCH_W-1:0]                     epoch;
-  coef_t   [NUM_PHASES-1:0][NUM_TAPS-1:0]    epoch_coef;
 
   // Capture
   logic                                      armed;
@@ -202,6 +202,8 @@ module cbf_top
   logic                                      ring_refused;
 
   // Descriptor engine and image port
+  logic                                      arm_hold;
+  coef_table_t [1:0]                         coef_set;
   logic                                      halted;
   logic    [HALT_CAUSE_W-1:0]                halt_cause;
   logic                                      desc_busy;
@@ -303,6 +305,7 @@ module cbf_top
       .i_halted         (halted),
       .i_halt_cause     (halt_cause),
       .i_busy           (desc_busy),
+      .i_arm_hold       (arm_hold),
       .i_desc_head      (desc_head),
       .i_cpl_head       (cpl_head),
       .i_irq_record     (irq_record),
@@ -336,9 +339,9 @@ module cbf_top
       .o_offset         (offset),
       .o_mask           (mask),
       .o_eq_coef        (eq_coef),
+      .o_interp_coef    (interp_coef),
       .o_epoch_start    (epoch_start),
-      .o_epoch          (epoch),
-      .o_epoch_coef     (epoch_coef)
+      .o_epoch          (epoch)
   );
 
   cbf_capture #(
@@ -352,6 +355,8 @@ module cbf_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_arm            (arm),
+      .i_arm_go         (epoch_start),
+      .i_arm_hold       (arm_hold),
       .i_disarm         (disarm),
       .i_acq_length     (acq_length),
       .i_offset         (offset),
@@ -491,7 +496,8 @@ module cbf_top
       .i_cpl_tail       (cpl_tail),
       .i_epoch_start    (epoch_start),
       .i_epoch          (epoch),
-      .i_epoch_coef     (epoch_coef),
+      .i_interp_coef    (interp_coef),
+      .o_arm_hold       (arm_hold),
       .o_halted         (halted),
       .o_halt_cause     (halt_cause),
       .o_busy           (desc_busy),
@@ -515,6 +521,7 @@ module cbf_top
       .i_done           (done),
       .o_abort_valid    (abort_valid),
       .o_abort_tag      (abort_tag),
+      .o_coef_set       (coef_set),
       .o_cfg            (cfg),
       .o_cfg_load       (cfg_load),
       .i_cfg_ready      (cfg_ready),
@@ -687,6 +694,7 @@ module cbf_top
   cbf_datapath u_datapath (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_coef_set     (coef_set),
       .i_cfg          (cfg),
       .i_cfg_load     (cfg_load),
       .o_cfg_ready    (cfg_ready),

@@ -52,10 +52,10 @@
 #define CBF_REG_MASK(word) (0x300u + 4u * (unsigned)(word))
 #define CBF_REG_EQ_COEF(index) (0x310u + 4u * (unsigned)(index))
 #define CBF_REG_INTERP_COEF(phase, tap) \
-  (0x400u + 16u * (unsigned)(phase) + 4u * (unsigned)(tap))
+  (0x400u + 32u * (unsigned)(phase) + 4u * (unsigned)(tap))
 
 /* ID */
-#define CBF_ID_VALUE 0xCBF00100u
+#define CBF_ID_VALUE 0xCBF00200u
 
 /* PARAM */
 #define CBF_PARAM_CHANNELS_SHIFT 0
@@ -120,8 +120,16 @@
 #define CBF_COEF_MASK 0x00000FFFu
 #define CBF_COEF_ONE 1024u
 #define CBF_EQ_COEFS 3u
-#define CBF_INTERP_PHASES 16u
-#define CBF_INTERP_TAPS 4u
+
+/*
+ * Interpolation filter: 64 phases of 8 taps, of which phases 0 to 32 are stored.
+ * Phase p above 32 uses the taps of phase 64 - p in reverse order. Tap j of a
+ * phase weighs row n - 3 + j.
+ */
+#define CBF_INTERP_PHASES 64u
+#define CBF_INTERP_SETS 33u
+#define CBF_INTERP_TAPS 8u
+#define CBF_INTERP_TAP_LEAD 3u
 
 /* Build sizes; channels as read from PARAM */
 #define CBF_MASK_WORDS(channels) (((unsigned)(channels) + 31u) / 32u)

@@ -71,6 +71,7 @@ module tb_capture;
   coef_t   [NUM_EQ_COEFS-1:0] eq_coef;
   logic                       armed;
   logic                       arming;
+  logic                       arm_go;
   logic                       entry_valid;
   logic                       entry_ready;
   logic                       entry_drop;
@@ -139,6 +140,10 @@ module tb_capture;
 
   always #(CORE_HALF) clk = !clk;
 
+  // Epoch start as the register file gives it with both coefficient sets free: the
+  // cycle after an ARM is taken
+  always_ff @(posedge clk) arm_go <= rst_n && arm && !arming;
+
   cbf_capture dut (
       .i_frame_clk      (frame_clk),
       .i_frame_rst_n    (frame_rst_n),
@@ -148,6 +153,8 @@ module tb_capture;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_arm            (arm),
+      .i_arm_go         (arm_go),
+      .i_arm_hold       (1'b0),
       .i_disarm         (disarm),
       .i_acq_length     (acq_length),
       .i_offset         (offset),

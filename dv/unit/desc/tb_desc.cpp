@@ -78,6 +78,7 @@ enum Out : int {
   kAbortValid,
   kAbortTag,
   kCfgLoad,
+  kArmHold,
   kNumOut
 };
 
@@ -142,6 +143,14 @@ constexpr int kMaxActive = 4;
 constexpr int kMaxErrors = 25;
 constexpr int kQuietCycles = 400;
 constexpr uint64_t kMaxCycles = 3000000;
+// Band span bound of the descriptor check: K <= (496 - TX_ROWS) * FNUM * 32
+constexpr int64_t kSpanRoom = 496;
+constexpr int kSets = cbf::kCoefSets;
+constexpr int kTaps = cbf::kNumTaps;
+constexpr int kTableBits = kSets * kTaps * 12;
+constexpr int kTableWords = (kTableBits + 31) / 32;
+// Cycles the engine may take to free a coefficient set after the model has
+constexpr uint64_t kReleaseSlack = 6000;
 
 constexpr uint64_t kDescBase = 0x3A12345000ull;
 constexpr uint64_t kCplBase = 0x0567800000ull;
@@ -151,21 +160,21 @@ constexpr uint64_t kOrphanBase = 0x9000000000ull;
 
 // Bit positions of cfg_bank_t fields, low bit first
 struct CfgLayout {
-  int coef, window, image_base, out_shift, row_count, first_row, t0, fnum, k, angle, num_angles, total;
+  int coef_set, window, image_base, out_shift, row_count, first_row, t0, fnum, k, angle, num_angles, total;
 };
 
 constexpr CfgLayout kCfg = {0,
-                            768,
-                            768 + 640,
-                            768 + 640 + 40,
-                            768 + 640 + 44,
-                            768 + 640 + 57,
-                            768 + 640 + 69,
-                            768 + 640 + 90,
-                            768 + 640 + 98,
-                            768 + 640 + 114,
-                            768 + 640 + 114 + 1536,
-                            768 + 640 + 114 + 1536 + 6};
+                            1,
+                            1 + 640,
+                            1 + 640 + 40,
+                            1 + 640 + 44,
+                            1 + 640 + 57,
+                            1 + 640 + 69,
+                            1 + 640 + 90,
+                            1 + 640 + 98,
+                            1 + 640 + 114,
+                            1 + 640 + 114 + 1536,
+                            1 + 640 + 114 + 1536 + 6};
 
 // Up to 64 bits at any position of a bit vector
 uint64_t get_bits(const svBitVecVal* v, int lsb, int width) {
@@ -266,6 +275,7 @@ struct Ens {
   bool done_armed = false;
   bool done_accepted = false;
   uint64_t done_edge = 0;
+  int coef_set = -1;
   std::vector<uint32_t> bank_words;
 };
 
@@ -306,11 +316,15 @@ struct CapEvent {
   uint32_t total;
 };
 
+// Coefficient table as driven on i_interp_coef: entry (p, j) at bit 12 (8 p + j)
+using Table = std::array<uint32_t, kTableWords>;
+
 struct EpochInfo {
   uint32_t starts = 0;
   bool ended = false;
   uint32_t total = 0;
-  int16_t coef[16][4]{};
+  bool took_set = false;
+  Table coef{};
 };
 
 struct Step {
@@ -322,8 +336,9 @@ struct Step {
 class Bench {
  public:
   Bench(int seed, int nc, int nd, int cfg_bits, int verbose);
-  int step(const svBitVecVal* out_bits, const svBitVecVal* wdata, const svBitVecVal* cfg, svBitVecVal* in_bits,
-           svBitVecVal* rdata, svBitVecVal* img_wdata, svBitVecVal* coef);
+  int step(const svBitVecVal* out_bits, const svBitVecVal* wdata, const svBitVecVal* cfg,
+           const svBitVecVal* coef_set, svBitVecVal* in_bits, svBitVecVal* rdata, svBitVecVal* img_wdata,
+           svBitVecVal* coef);
 
  private:
   // Reporting
@@ -342,6 +357,7 @@ class Bench {
   void phase_invalid();
   void phase_halts();
   void phase_epochs();
+  void phase_coef_sets();
   void phase_image_error();
   void phase_record_error();
   void phase_sweep();
@@ -359,9 +375,13 @@ class Bench {
   void resume();
   void core_reset(int cycles);
   void new_coefs();
+  Table interp_table() const;
+  void start_epoch(int* in);
+  void drop_arming();
 
   // Capture stand-in
   void starts(int n);
+  void deliver_starts(int n);
 
   // Descriptors
   Committed make_desc(const DescSpec& spec);
@@ -376,11 +396,13 @@ class Bench {
   bool quiet() const;
 
   // Per-cycle work
-  void observe(const int* out, const svBitVecVal* wdata, const svBitVecVal* cfg);
+  void observe(const int* out, const svBitVecVal* wdata, const svBitVecVal* cfg, const svBitVecVal* coef_set);
+  void check_sets(const svBitVecVal* coef_set);
+  Table set_table(const svBitVecVal* coef_set, int set) const;
   void drive(int* in, svBitVecVal* rdata, svBitVecVal* img_wdata, svBitVecVal* coef);
   void check_reset_outputs(const int* out);
-  void on_ticket(const int* out, const svBitVecVal* cfg);
-  void on_done_taken(const svBitVecVal* cfg);
+  void on_ticket(const int* out, const svBitVecVal* cfg, const svBitVecVal* coef_set);
+  void on_done_taken(const svBitVecVal* cfg, const svBitVecVal* coef_set);
   std::vector<uint32_t> bank_words(const svBitVecVal* cfg, int bank) const;
   void wait_room(int n);
   void on_abort(int tag);
@@ -420,15 +442,13 @@ class Bench {
   int reset_left_ = 0;
   bool first_cycle_ready_ = false;
   bool resume_pulse_ = false;
-  bool epoch_start_pulse_ = false;
 
   // Registers as driven
   bool enable_ = false;
   uint32_t desc_size_ = 0, desc_tail_ = 0, cpl_size_ = 0, cpl_tail_ = 0;
   uint64_t desc_base_ = 0, cpl_base_ = 0;
   int reg_epoch_ = 0;
-  int16_t interp_[16][4]{};
-  int16_t epoch_coef_[16][4]{};
+  int16_t interp_[kSets][kTaps]{};
   bool auto_consume_ = true;
   std::deque<std::pair<uint64_t, uint32_t>> tail_writes_;
 
@@ -439,6 +459,20 @@ class Bench {
   bool cap_open_ = true;
   bool cap_armed_ = false;
   uint32_t cap_starts_ = 0;
+
+  // An ARM waits for a free coefficient set as the register file and capture would
+  // make it: the epoch starts in the cycle after one without the hold, a DISARM is held
+  // until then, starts asked for meanwhile come after it, and a frame reset can drop it
+  bool arm_waiting_ = false;
+  bool disarm_held_ = false;
+  bool drop_request_ = false;
+  int deferred_starts_ = 0;
+  bool dut_arm_hold_ = false;
+  uint64_t arm_edge_ = 0;
+  uint64_t armed_edge_ = 0;
+  uint64_t model_free_edge_ = 0;
+  bool model_free_seen_ = false;
+  uint64_t holds_ = 0, releases_ = 0, drops_ = 0, set_checks_ = 0;
   std::map<int, EpochInfo> epochs_;  // delivered to the DUT
   uint64_t last_end_edge_ = 0;
 
@@ -631,9 +665,10 @@ void Bench::reg_write(uint32_t addr, uint32_t data) {
       cpl_tail_ = data & 0xFFFF;
       break;
     default:
-      if (addr >= cbf::reg::kInterpCoef && addr < cbf::reg::kInterpCoef + 256) {
+      if (addr >= cbf::reg::kInterpCoef && addr < cbf::reg::kInterpCoef + 4u * kSets * kTaps) {
         uint32_t i = (addr - cbf::reg::kInterpCoef) / 4;
-        interp_[i / 4][i % 4] = int16_t(cbf::sign_extend(data & 0xFFF, 12));
+        interp_[i / kTaps][i % kTaps] = int16_t(cbf::sign_extend(data & 0xFFF, 12));
+        coef_bits_.clear();
       }
       break;
   }
@@ -645,34 +680,99 @@ void Bench::set_enable(bool on) {
 }
 
 void Bench::new_coefs() {
-  for (int p = 0; p < 16; p++) {
-    for (int j = 0; j < 4; j++) {
-      reg_write(cbf::reg::kInterpCoef + uint32_t(16 * p + 4 * j), uint32_t(range(0, 4095)));
+  for (int p = 0; p < kSets; p++) {
+    for (int j = 0; j < kTaps; j++) {
+      reg_write(cbf::reg::kInterpCoef + uint32_t(4 * kTaps * p + 4 * j), uint32_t(range(0, 4095)));
     }
   }
 }
 
-// ARM while armed ends the epoch; the first arming after reset ends epoch 0
+Table Bench::interp_table() const {
+  Table t{};
+  for (int p = 0; p < kSets; p++) {
+    for (int j = 0; j < kTaps; j++) {
+      set_bits(t.data(), 12 * (kTaps * p + j), 12, uint64_t(uint16_t(interp_[p][j])) & 0xFFF);
+    }
+  }
+  return t;
+}
+
+// ARM while armed ends the epoch, and the first arming after reset ends epoch 0. The new
+// epoch starts once the engine no longer holds both coefficient sets.
 void Bench::arm() {
   new_coefs();
   reg_write(cbf::reg::kCtrl, (enable_ ? cbf::reg::kCtrlEnable : 0) | cbf::reg::kCtrlArm);
-  model_.arm_done();
+  if (arm_waiting_ || cycle_ <= armed_edge_) {
+    error("bench: ARM while arming");
+    return;
+  }
   if (cap_open_) cap_q_.push_back({true, cap_epoch_, cap_starts_});
+  cap_open_ = false;
+  cap_armed_ = false;
+  cap_starts_ = 0;
+  arm_waiting_ = true;
+  disarm_held_ = false;
+  drop_request_ = false;
+  deferred_starts_ = 0;
+  arm_edge_ = cycle_;
+  model_free_seen_ = false;
+  note("arm%s", model_.arming_waits() ? ", waits for a coefficient set" : "");
+}
+
+// Epoch start in the coming cycle: the epoch number moves on, and the coefficients on
+// i_interp_coef now are the epoch's
+void Bench::start_epoch(int* in) {
   reg_epoch_ = (reg_epoch_ + 1) & 0xFF;
   cap_epoch_ = reg_epoch_;
+  in[kEpochStart] = 1;
+  in[kEpoch] = reg_epoch_;
+  arm_waiting_ = false;
+  // The set crosses to the frame domain before capture shows the arming complete
+  armed_edge_ = cycle_ + 12;
+  EpochInfo& ep = epochs_[cap_epoch_];
+  ep.coef = interp_table();
+  ep.took_set = true;
+  if (model_.arming_waits()) {
+    error("epoch %d started while the model still holds both coefficient sets", cap_epoch_);
+  }
+  if (cycle_ > arm_edge_ + 4) releases_++;
+  model_.arm_done();
   cap_open_ = true;
   cap_armed_ = true;
-  cap_starts_ = 0;
-  std::memcpy(epoch_coef_, interp_, sizeof(interp_));
-  coef_bits_.clear();
-  std::memcpy(epochs_[cap_epoch_].coef, interp_, sizeof(interp_));
-  epoch_start_pulse_ = true;
-  note("arm: epoch %d", cap_epoch_);
+  note("epoch %d starts", cap_epoch_);
+  if (disarm_held_) {
+    // The held DISARM ends the new epoch before any start
+    cap_q_.push_back({true, cap_epoch_, 0});
+    cap_open_ = false;
+    cap_armed_ = false;
+    disarm_held_ = false;
+    if (deferred_starts_) error("bench: starts asked for behind a held DISARM");
+    deferred_starts_ = 0;
+    return;
+  }
+  deliver_starts(deferred_starts_);
+  deferred_starts_ = 0;
+}
+
+// A frame reset while the arming waits: no epoch starts, and capture stays disarmed
+void Bench::drop_arming() {
+  arm_waiting_ = false;
+  drop_request_ = false;
+  disarm_held_ = false;
+  if (deferred_starts_) error("bench: starts asked for behind a dropped arming");
+  deferred_starts_ = 0;
+  model_.frame_reset();
+  cap_open_ = false;
+  cap_armed_ = false;
+  drops_++;
+  note("arming dropped");
 }
 
 void Bench::disarm() {
   reg_write(cbf::reg::kCtrl, (enable_ ? cbf::reg::kCtrlEnable : 0) | cbf::reg::kCtrlDisarm);
-  if (cap_armed_) {
+  if (arm_waiting_) {
+    disarm_held_ = true;
+  } else if (cap_armed_) {
     cap_q_.push_back({true, cap_epoch_, cap_starts_});
     cap_open_ = false;
     cap_armed_ = false;
@@ -685,10 +785,18 @@ void Bench::resume() {
 }
 
 void Bench::starts(int n) {
+  if (arm_waiting_) {
+    deferred_starts_ += n;
+    return;
+  }
   if (!cap_armed_) {
     error("bench: starts while disarmed");
     return;
   }
+  deliver_starts(n);
+}
+
+void Bench::deliver_starts(int n) {
   for (int i = 0; i < n; i++) {
     model_.frame(true, true, zeros_.data());
     cap_q_.push_back({false, cap_epoch_, 0});
@@ -705,13 +813,17 @@ void Bench::clear_agents() {
   cap_open_ = true;
   cap_armed_ = false;
   cap_starts_ = 0;
+  arm_waiting_ = disarm_held_ = drop_request_ = false;
+  deferred_starts_ = 0;
+  dut_arm_hold_ = false;
+  model_free_seen_ = false;
+  armed_edge_ = 0;
   epochs_.clear();
   reg_epoch_ = 0;
   enable_ = false;
   desc_size_ = desc_tail_ = cpl_size_ = cpl_tail_ = 0;
   desc_base_ = cpl_base_ = 0;
   std::memset(interp_, 0, sizeof(interp_));
-  std::memset(epoch_coef_, 0, sizeof(epoch_coef_));
   coef_bits_.clear();
   acq_pending_ = 0;
   tail_writes_.clear();
@@ -876,9 +988,9 @@ Committed Bench::make_desc(const DescSpec& spec) {
         if (c < (1 << 21) || c > (1 << 22)) continue;
         int64_t rows = (txs + row - 1) / row;
         int64_t rows_hi = above ? rows : rows + 1, rows_lo = rows_hi - 1;
-        if (rows_hi > 500) continue;
-        int64_t f = (k + 32 * (500 - rows_lo) - 1) / (32 * (500 - rows_lo));
-        if (f < 1 || f > 255 || (500 - rows_hi) * f * 32 >= k) continue;
+        if (rows_hi > kSpanRoom) continue;
+        int64_t f = (k + 32 * (kSpanRoom - rows_lo) - 1) / (32 * (kSpanRoom - rows_lo));
+        if (f < 1 || f > 255 || (kSpanRoom - rows_hi) * f * 32 >= k) continue;
         p.k = uint32_t(k);
         p.fnum = uint32_t(f);
         p.sin_code[0] = int32_t(sn);
@@ -1023,7 +1135,8 @@ void Bench::check_reset_outputs(const int* out) {
   }
 }
 
-void Bench::observe(const int* out, const svBitVecVal* wdata, const svBitVecVal* cfg) {
+void Bench::observe(const int* out, const svBitVecVal* wdata, const svBitVecVal* cfg,
+                    const svBitVecVal* coef_set) {
   // DRAM write channels
   if (out[kAwValid] && cur_[kAwReady]) dram_aw(out);
   if (out[kWValid] && cur_[kWReady]) {
@@ -1066,8 +1179,9 @@ void Bench::observe(const int* out, const svBitVecVal* wdata, const svBitVecVal*
 
   // Control handshakes; an abort is taken before a done of the same edge
   if (out[kAbortValid]) on_abort(out[kAbortTag]);
-  if (cur_[kDoneValid] && out[kDoneReady]) on_done_taken(cfg);
-  if (out[kTicketValid] && cur_[kTicketReady]) on_ticket(out, cfg);
+  if (cur_[kDoneValid] && out[kDoneReady]) on_done_taken(cfg, coef_set);
+  if (out[kTicketValid] && cur_[kTicketReady]) on_ticket(out, cfg, coef_set);
+  check_sets(coef_set);
   if (out[kCfgLoad]) on_cfg_load(out[kCfgLoad]);
 
   // Register file inputs
@@ -1083,6 +1197,25 @@ void Bench::observe(const int* out, const svBitVecVal* wdata, const svBitVecVal*
   dut_desc_head_ = uint32_t(out[kDescHead]);
   dut_cpl_head_ = uint32_t(out[kCplHead]);
   dut_ticket_valid_ = out[kTicketValid] != 0;
+  dut_arm_hold_ = out[kArmHold] != 0;
+}
+
+Table Bench::set_table(const svBitVecVal* coef_set, int set) const {
+  Table t{};
+  for (int w = 0; w < kTableWords; w++) t[size_t(w)] = uint32_t(coef_set[set * kTableWords + w]);
+  return t;
+}
+
+// Every running ensemble's coefficient set still holds its epoch's coefficients, until
+// the ensemble's record is written
+void Bench::check_sets(const svBitVecVal* coef_set) {
+  for (auto& [number, e] : ens_) {
+    if (e.kind != kRun || e.coef_set < 0) continue;
+    if (set_table(coef_set, e.coef_set) != epochs_[e.epoch].coef) {
+      error("coefficient set %d changed while ensemble %u of epoch %d uses it", e.coef_set, number, e.epoch);
+      e.coef_set = -1;
+    }
+  }
 }
 
 Ens* Bench::ens_by_tag(int tag) {
@@ -1094,7 +1227,7 @@ Ens* Bench::ens_by_tag(int tag) {
 
 // Ticket rules: tags in order, at most four open, a free completion entry, sequence
 // numbers in descriptor order within the epoch, starts seen, and the bank contents
-void Bench::on_ticket(const int* out, const svBitVecVal* cfg) {
+void Bench::on_ticket(const int* out, const svBitVecVal* cfg, const svBitVecVal* coef_set) {
   int kind = out[kTicketKind];
   int epoch = out[kTicketEpoch];
   uint32_t seq0 = uint32_t(out[kTicketSeq0]);
@@ -1227,14 +1360,17 @@ void Bench::on_ticket(const int* out, const svBitVecVal* cfg) {
         break;
       }
     }
-    for (int q = 0; q < 16; q++) {
-      for (int j = 0; j < 4; j++) {
-        if (field(kCfg.coef + 12 * (4 * q + j), 12) != (uint32_t(ep.coef[q][j]) & 0xFFF)) {
-          error("bank %d coefficient %d/%d is not that of epoch %d", bank, q, j, epoch);
-          q = 16;
-          break;
-        }
-      }
+    // The bank names a coefficient set that holds the coefficients taken at its epoch's
+    // arming
+    int set = int(field(kCfg.coef_set, 1));
+    if (!ep.took_set) {
+      error("RUN ticket in epoch %d, which never started", epoch);
+    } else if (set_table(coef_set, set) != ep.coef) {
+      error("bank %d names coefficient set %d, which does not hold the coefficients of epoch %d", bank, set,
+            epoch);
+    } else {
+      e.coef_set = set;
+      set_checks_++;
     }
     e.bank_words = bank_words(cfg, bank & 1);
   }
@@ -1286,7 +1422,7 @@ std::vector<uint32_t> Bench::bank_words(const svBitVecVal* cfg, int bank) const 
   return w;
 }
 
-void Bench::on_done_taken(const svBitVecVal* cfg) {
+void Bench::on_done_taken(const svBitVecVal* cfg, const svBitVecVal* coef_set) {
   done_driving_ = false;
   uint32_t number = order_.front();
   order_.pop_front();
@@ -1300,6 +1436,9 @@ void Bench::on_done_taken(const svBitVecVal* cfg) {
   if (e.kind == kRun) {
     int b = e.bank & 1;
     if (bank_words(cfg, b) != e.bank_words) error("bank %d changed while ensemble %u used it", b, number);
+    if (e.coef_set >= 0 && set_table(coef_set, e.coef_set) != epochs_[e.epoch].coef) {
+      error("coefficient set %d of ensemble %u changed before its done", e.coef_set, number);
+    }
     bank_in_use_[b] = false;
   }
 }
@@ -1556,18 +1695,30 @@ void Bench::drive(int* in, svBitVecVal* rdata, svBitVecVal* img_wdata, svBitVecV
   in[kCplBaseHi] = int(cpl_base_ >> 32);
   in[kCplSize] = int(cpl_size_);
   in[kCplTail] = int(cpl_tail_);
-  in[kEpochStart] = epoch_start_pulse_ && !in_reset;
-  if (!in_reset) epoch_start_pulse_ = false;
   in[kEpoch] = reg_epoch_;
   if (coef_bits_.empty()) {
-    coef_bits_.assign(16 * 4 * 12 / 32, 0);
-    for (int p = 0; p < 16; p++) {
-      for (int j = 0; j < 4; j++) {
-        set_bits(coef_bits_.data(), 12 * (4 * p + j), 12, uint64_t(uint16_t(epoch_coef_[p][j])) & 0xFFF);
+    Table t = interp_table();
+    coef_bits_.assign(t.begin(), t.end());
+  }
+  std::memcpy(coef, coef_bits_.data(), coef_bits_.size() * sizeof(uint32_t));
+
+  // A waiting arming starts its epoch after a cycle without the hold; the model must not
+  // wait longer than the engine, nor the engine much longer than the model
+  if (!in_reset && arm_waiting_) {
+    if (dut_arm_hold_) holds_++;
+    if (drop_request_ && dut_arm_hold_) {
+      drop_arming();
+    } else if (!dut_arm_hold_) {
+      start_epoch(in);
+    } else if (!model_.arming_waits()) {
+      if (!model_free_seen_) {
+        model_free_seen_ = true;
+        model_free_edge_ = cycle_;
+      } else if (cycle_ == model_free_edge_ + kReleaseSlack) {
+        error("coefficient set still held %llu cycles after the model freed one", (unsigned long long)kReleaseSlack);
       }
     }
   }
-  std::memcpy(coef, coef_bits_.data(), coef_bits_.size() * sizeof(uint32_t));
   std::memset(img_wdata, 0, kBeatBytes);
   std::memset(rdata, 0, kBeatBytes);
 
@@ -1668,14 +1819,15 @@ void Bench::drive(int* in, svBitVecVal* rdata, svBitVecVal* img_wdata, svBitVecV
   std::memcpy(cur_, in, sizeof(cur_));
 }
 
-int Bench::step(const svBitVecVal* out_bits, const svBitVecVal* wdata, const svBitVecVal* cfg, svBitVecVal* in_bits,
-                svBitVecVal* rdata, svBitVecVal* img_wdata, svBitVecVal* coef) {
+int Bench::step(const svBitVecVal* out_bits, const svBitVecVal* wdata, const svBitVecVal* cfg,
+                const svBitVecVal* coef_set, svBitVecVal* in_bits, svBitVecVal* rdata, svBitVecVal* img_wdata,
+                svBitVecVal* coef) {
   int out[kNumOut];
   for (int i = 0; i < kNumOut; i++) out[i] = int(out_bits[i]);
   if (cur_[kRstN] == 0) {
     if (cycle_ > 1) check_reset_outputs(out);
   } else {
-    observe(out, wdata, cfg);
+    observe(out, wdata, cfg, coef_set);
   }
   cycle_++;
   run_script();
@@ -1687,6 +1839,10 @@ int Bench::step(const svBitVecVal* out_bits, const svBitVecVal* wdata, const svB
     printf("desc: %llu cycles, %llu image bursts, %llu aborts, at most %llu ensembles open\n",
            (unsigned long long)cycle_, (unsigned long long)image_bursts_, (unsigned long long)aborts_,
            (unsigned long long)max_active_);
+    printf("desc: %llu banks checked against their coefficient set, %llu cycles an arming was held, %llu held "
+           "armings released, %llu dropped\n",
+           (unsigned long long)set_checks_, (unsigned long long)holds_, (unsigned long long)releases_,
+           (unsigned long long)drops_);
     printf("desc: descriptors by kind (rejected of generated):");
     for (int m = 0; m < kNumModes; m++) {
       if (mode_count_[m]) printf(" %s %d/%d;", kModeNames[m], mode_invalid_[m], mode_count_[m]);
@@ -1710,6 +1866,7 @@ void Bench::build_script() {
   phase_invalid();
   phase_halts();
   phase_epochs();
+  phase_coef_sets();
   phase_image_error();
   phase_record_error();
   phase_sweep();
@@ -1860,7 +2017,7 @@ void Bench::phase_epochs() {
     for (const CapEvent& ev : cap_q_) {
       if (ev.end) return false;
     }
-    return cycle_ > last_end_edge_ + 8;
+    return !arm_waiting_ && cycle_ > armed_edge_ && cycle_ > last_end_edge_ + 8;
   });
   };
   // Fresh epoch, all earlier starts used
@@ -1980,6 +2137,155 @@ void Bench::phase_epochs() {
     expect_records(*base + 14, "epochs");
     check_state("epochs");
     if (cons_epoch_ != cap_epoch_) error("epoch %d open in the engine, capture in epoch %d", cons_epoch_, cap_epoch_);
+  });
+}
+
+// Coefficient sets. A third arming while the oldest epoch's last ensemble has no record
+// waits, and starts its epoch with the coefficients in the registers at the release. A
+// DISARM during the wait ends the new epoch empty, a frame reset during the wait drops
+// the arming, and a core reset clears it.
+void Bench::phase_coef_sets() {
+  auto base = std::make_shared<uint64_t>(0);
+  auto held = std::make_shared<int64_t>(0);
+  auto wait_end = [this]() {
+    wait_until("epoch end delivered", [this]() {
+      for (const CapEvent& ev : cap_q_) {
+        if (ev.end) return false;
+      }
+      return !arm_waiting_ && cycle_ > armed_edge_ && cycle_ > last_end_edge_ + 8;
+    });
+  };
+  // The current epoch gets one ensemble whose record comes late, and the next epoch one
+  // more, so both sets stay in use
+  auto two_epochs = [this, held, wait_end](const std::string& name) {
+    act(name, [this, held]() {
+      write_latency_ = 2500;
+      push_desc({kValid, 4, 8, false});
+      *held = planned_number(0);
+      slow_done_.insert(uint64_t(*held));
+      starts(4);
+      commit();
+    });
+    wait_until("slow ensemble ticketed", [this, held]() { return int64_t(tickets_) > *held; });
+    act(name, [this]() {
+      arm();
+      if (model_.arming_waits()) error("second arming held by the model");
+    });
+    wait_end();
+    act(name, [this]() {
+      push_desc({kValid, 2, 8, false});
+      starts(2);
+      commit();
+    });
+  };
+  auto third_arming = [this, held](const std::string& name) {
+    act(name, [this, held]() {
+      arm();
+      if (!model_.arming_waits()) error("model does not hold the third arming");
+      if (records_ > uint64_t(*held)) error("bench: the slow ensemble already has its record");
+    });
+    wait_cycles(300);
+    act(name, [this, held]() {
+      if (!arm_waiting_) error("third arming started while ensemble %lld had no record", (long long)*held);
+    });
+  };
+  auto released = [this, held](const std::string& name) {
+    wait_until("release", [this]() { return !arm_waiting_; }, 30000);
+    act(name, [this, held]() {
+      if (records_ <= uint64_t(*held)) {
+        error("held arming started before the record of ensemble %lld", (long long)*held);
+      }
+      write_latency_ = kLatency;
+    });
+  };
+
+  // Released by the record of the slow ensemble; new coefficients written during the
+  // wait are the ones taken
+  act("sets", [this, base]() {
+    *base = records_;
+    arm();
+  });
+  wait_end();
+  two_epochs("held arming");
+  third_arming("held arming");
+  act("held arming", [this]() {
+    new_coefs();
+    starts(3);
+  });
+  released("held arming");
+  wait_end();
+  act("after release", [this]() {
+    push_desc({kValid, 3, 8, false});
+    commit();
+  });
+  wait_quiet();
+  act("held arming", [this, base]() {
+    expect_records(*base + 3, "held arming");
+    check_state("held arming");
+  });
+
+  // DISARM during the wait
+  two_epochs("disarm while held");
+  third_arming("disarm while held");
+  act("disarm while held", [this]() { disarm(); });
+  released("disarm while held");
+  wait_end();
+  act("after disarm", [this]() { arm(); });
+  wait_end();
+  act("after disarm", [this]() {
+    push_desc({kValid, 2, 8, false});
+    starts(2);
+    commit();
+  });
+  wait_quiet();
+  act("disarm while held", [this, base]() {
+    expect_records(*base + 6, "disarm while held");
+    check_state("disarm while held");
+  });
+
+  // Frame reset during the wait; the next arming waits for the same record
+  two_epochs("frame reset while held");
+  third_arming("frame reset while held");
+  act("frame reset while held", [this]() { drop_request_ = true; });
+  wait_until("arming dropped", [this]() { return !arm_waiting_; });
+  act("frame reset while held", [this, held]() {
+    if (records_ > uint64_t(*held)) error("bench: the slow ensemble's record came before the drop");
+    arm();
+  });
+  released("frame reset while held");
+  wait_end();
+  act("after frame reset", [this]() {
+    push_desc({kValid, 3, 8, false});
+    starts(3);
+    commit();
+  });
+  wait_quiet();
+  act("frame reset while held", [this, base]() {
+    expect_records(*base + 9, "frame reset while held");
+    check_state("frame reset while held");
+    if (cons_epoch_ != cap_epoch_) error("epoch %d open in the engine, capture in epoch %d", cons_epoch_, cap_epoch_);
+  });
+
+  // Core reset during the wait, then a clean run
+  two_epochs("core reset while held");
+  third_arming("core reset while held");
+  act("core reset while held", [this]() {
+    write_latency_ = kLatency;
+    core_reset(6);
+    setup_rings(16, 16, true);
+    set_enable(true);
+    arm();
+  });
+  wait_end();
+  act("after core reset", [this]() {
+    for (int i = 0; i < 4; i++) push_desc({kValid, 2, 8, false});
+    starts(8);
+    commit();
+  });
+  wait_quiet();
+  act("core reset while held", [this]() {
+    expect_records(4, "core reset while held");
+    check_state("core reset while held");
   });
 }
 
@@ -2197,6 +2503,7 @@ extern "C" void desc_init(int seed, int channels, int depths, int cfg_bits, int 
 }
 
 extern "C" int desc_step(const svBitVecVal* out_bits, const svBitVecVal* wdata, const svBitVecVal* cfg,
-                         svBitVecVal* in_bits, svBitVecVal* rdata, svBitVecVal* img_wdata, svBitVecVal* coef) {
-  return g_bench->step(out_bits, wdata, cfg, in_bits, rdata, img_wdata, coef);
+                         const svBitVecVal* coef_set, svBitVecVal* in_bits, svBitVecVal* rdata,
+                         svBitVecVal* img_wdata, svBitVecVal* coef) {
+  return g_bench->step(out_bits, wdata, cfg, coef_set, in_bits, rdata, img_wdata, coef);
 }

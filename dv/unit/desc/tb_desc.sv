@@ -3,10 +3,10 @@
 module tb_desc;
   import cbf_pkg::*;
 
-  localparam int NUM_OUTPUTS = 53;
+  localparam int NUM_OUTPUTS = 54;
   localparam int NUM_INPUTS = 44;
   localparam int CFG_W = $bits(cfg_bank_t);
-  localparam int COEF_BITS = NUM_PHASES * NUM_TAPS * COEF_W;
+  localparam int COEF_BITS = $bits(coef_table_t);
   localparam int COUNT_W = 16;
   localparam int SAT_W = $clog2(2 * NUM_DEPTHS + 1);
   localparam int NUM_TAGS = 1 << TAG_W;
@@ -22,6 +22,7 @@ module tb_desc;
     input bit [32*NUM_OUTPUTS-1:0] out_bits,
     input bit [AXI_DATA_W-1:0] wdata,
     input bit [2*CFG_W-1:0] cfg,
+    input bit [2*COEF_BITS-1:0] coef_set,
     output bit [32*NUM_INPUTS-1:0] in_bits,
     output bit [AXI_DATA_W-1:0] rdata,
     output bit [AXI_DATA_W-1:0] img_wdata,
@@ -42,7 +43,8 @@ module tb_desc;
   logic [15:0] cpl_tail;
   logic epoch_start;
   logic [EPOCH_W-1:0] epoch;
-  coef_t [NUM_PHASES-1:0][NUM_TAPS-1:0] epoch_coef;
+  coef_table_t interp_coef;
+  logic arm_hold;
   logic halted;
   logic [2:0] halt_cause;
   logic busy;
@@ -72,6 +74,7 @@ module tb_desc;
   tag_t abort_tag;
 
   // Datapath
+  coef_table_t [1:0] coef_set;
   cfg_bank_t [1:0] cfg;
   logic [1:0] cfg_load;
   logic [1:0] cfg_ready;
@@ -161,7 +164,8 @@ module tb_desc;
       .i_cpl_tail       (cpl_tail),
       .i_epoch_start    (epoch_start),
       .i_epoch          (epoch),
-      .i_epoch_coef     (epoch_coef),
+      .i_interp_coef    (interp_coef),
+      .o_arm_hold       (arm_hold),
       .o_halted         (halted),
       .o_halt_cause     (halt_cause),
       .o_busy           (busy),
@@ -185,6 +189,7 @@ module tb_desc;
       .i_done           (done),
       .o_abort_valid    (abort_valid),
       .o_abort_tag      (abort_tag),
+      .o_coef_set       (coef_set),
       .o_cfg            (cfg),
       .o_cfg_load       (cfg_load),
       .i_cfg_ready      (cfg_ready),
@@ -295,6 +300,7 @@ module tb_desc;
   bit [32*NUM_OUTPUTS-1:0] out_bits;
   bit [32*NUM_INPUTS-1:0] in_bits;
   bit [2*CFG_W-1:0] cfg_bits;
+  bit [2*COEF_BITS-1:0] coef_set_bits;
   bit [AXI_DATA_W-1:0] rdata_bits;
   bit [AXI_DATA_W-1:0] img_wdata_bits;
   bit [COEF_BITS-1:0] coef_bits;
@@ -354,7 +360,9 @@ module tb_desc;
     out_bits[50*32+:32] = 32'(abort_valid);
     out_bits[51*32+:32] = 32'(abort_tag);
     out_bits[52*32+:32] = 32'(cfg_load);
+    out_bits[53*32+:32] = 32'(arm_hold);
     cfg_bits = cfg;
+    coef_set_bits = coef_set;
   end
 
   function automatic logic [31:0] word_in(int index);
@@ -370,7 +378,8 @@ module tb_desc;
   // The call's result is needed in the same edge, so it takes a blocking assignment
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    status = desc_step(out_bits, wdata, cfg_bits, in_bits, rdata_bits, img_wdata_bits, coef_bits);
+    status = desc_step(out_bits, wdata, cfg_bits, coef_set_bits, in_bits, rdata_bits, img_wdata_bits,
+                       coef_bits);
 
     rst_n <= word_in(0) [0];
     enable <= word_in(1) [0];
@@ -383,7 +392,7 @@ module tb_desc;
     cpl_tail <= word_in(10) [15:0];
     epoch_start <= word_in(11) [0];
     epoch <= word_in(12) [EPOCH_W-1:0];
-    epoch_coef <= coef_bits;
+    interp_coef <= coef_bits;
     start <= word_in(13) [0];
     epoch_end_valid <= word_in(14) [0];
     epoch_end_epoch <= word_in(15) [EPOCH_W-1:0];

@@ -23,7 +23,7 @@ constexpr int kMaxErrors = 20;
 constexpr int kNumCounters = 16;
 constexpr int kPerfCycles = 10;
 constexpr int kIrqBits = 5;
-constexpr int kNumCoefs = 64;
+constexpr int kNumCoefs = CBF_INTERP_SETS * CBF_INTERP_TAPS;
 constexpr uint32_t kAcqLengthReset = 2560;
 
 // Header against the block model
@@ -66,6 +66,11 @@ static_assert(CBF_REG_OFFSET(0) == cbf::reg::kOffset, "OFFSET");
 static_assert(CBF_REG_MASK(0) == cbf::reg::kMask, "MASK");
 static_assert(CBF_REG_EQ_COEF(0) == cbf::reg::kEqCoef, "EQ_COEF");
 static_assert(CBF_REG_INTERP_COEF(0, 0) == cbf::reg::kInterpCoef, "INTERP_COEF");
+static_assert(CBF_REG_INTERP_COEF(1, 0) == cbf::reg::kInterpCoef + 4 * cbf::kNumTaps, "INTERP_COEF phase");
+static_assert(CBF_INTERP_PHASES == cbf::kNumPhases, "INTERP phases");
+static_assert(CBF_INTERP_SETS == cbf::kCoefSets, "INTERP stored phases");
+static_assert(CBF_INTERP_TAPS == cbf::kNumTaps, "INTERP taps");
+static_assert(CBF_INTERP_TAP_LEAD == cbf::kTapLead, "INTERP tap lead");
 static_assert(CBF_CTRL_ENABLE_MASK == cbf::reg::kCtrlEnable, "CTRL.ENABLE");
 static_assert(CBF_CTRL_ARM_MASK == cbf::reg::kCtrlArm, "CTRL.ARM");
 static_assert(CBF_CTRL_DISARM_MASK == cbf::reg::kCtrlDisarm, "CTRL.DISARM");
@@ -117,7 +122,10 @@ enum Cover {
   kCovArmDisarm,
   kCovDisarm,
   kCovResume,
-  kCovShadowDiffers,
+  kCovArmHeld,
+  kCovHoldRelease,
+  kCovArmDropped,
+  kCovDisarmWaiting,
   kCovFirstCycleAfterReset,
   kCovResetInTransfer,
   kCovWrap,
@@ -144,7 +152,10 @@ const char* const kCoverName[kCount] = {
     "ARM and DISARM in one write",
     "DISARM pulses",
     "RESUME pulses",
-    "cycles with the epoch set unlike the registers",
+    "ARM taken while both coefficient sets are held",
+    "epoch start at the release of a held arming",
+    "held arming dropped by a frame reset",
+    "DISARM while an arming waits",
     "setup in the first cycle after reset",
     "resets during a transfer",
     "counter wraps",
@@ -177,6 +188,7 @@ struct Cycle {
   bool epoch_start;
   uint32_t ring[10];
   uint32_t acq_length;
+  bool arm_hold, arm_dropped;
 };
 
 struct Checker {
@@ -198,7 +210,10 @@ struct Checker {
   uint32_t interp[kNumCoefs] = {};
   uint32_t counter[kNumCounters] = {};
   uint32_t epoch = 0;
-  uint32_t epoch_coef[kNumCoefs] = {};
+  bool arm_wait = false;
+  // The block model has no engine here, so it cannot know when the sets are held; its
+  // epoch number is compared only until an arming is held or the model itself waits
+  bool block_epoch_valid = true;
   bool arm = false, disarm = false, resume = false, epoch_start = false;
   bool next_arm = false, next_disarm = false, next_resume = false;
 
@@ -234,7 +249,8 @@ struct Checker {
     std::fill(std::begin(interp), std::end(interp), 0u);
     std::fill(std::begin(counter), std::end(counter), 0u);
     epoch = 0;
-    std::fill(std::begin(epoch_coef), std::end(epoch_coef), 0u);
+    arm_wait = false;
+    block_epoch_valid = true;
     arm = disarm = resume = epoch_start = false;
     next_arm = next_disarm = next_resume = false;
     ready = false;
@@ -253,7 +269,8 @@ struct Checker {
   bool in_mask(uint32_t a) const { return a >= CBF_REG_MASK(0) && a < CBF_REG_MASK(mask_words); }
   bool in_eq(uint32_t a) const { return a >= CBF_REG_EQ_COEF(0) && a < CBF_REG_EQ_COEF(3); }
   bool in_interp(uint32_t a) const {
-    return a >= CBF_REG_INTERP_COEF(0, 0) && a <= CBF_REG_INTERP_COEF(15, 3);
+    return a >= CBF_REG_INTERP_COEF(0, 0) &&
+           a <= CBF_REG_INTERP_COEF(CBF_INTERP_SETS - 1, CBF_INTERP_TAPS - 1);
   }
 
   // Registers that only hold what software wrote, and so are predicted by the block model
@@ -316,9 +333,11 @@ struct Checker {
       case CBF_REG_CTRL:
         return enable;
       case CBF_REG_STATUS: {
-        // An arming taken in this cycle already shows: new epoch, arming, not armed
+        // An arming taken in this cycle already shows as arming and not armed, and the
+        // epoch moves on as soon as the arming proceeds
         bool taking = arm && !c.arming;
-        uint32_t shown = taking ? ((epoch + 1) & 0xFFu) : epoch;
+        bool going = (taking || (arm_wait && c.arming)) && !c.arm_hold;
+        uint32_t shown = going ? ((epoch + 1) & 0xFFu) : epoch;
         return ((c.armed && !taking) ? CBF_STATUS_ARMED_MASK : 0u) |
                ((c.arming || taking) ? CBF_STATUS_ARMING_MASK : 0u) |
                (c.halted ? CBF_STATUS_HALTED_MASK : 0u) |
@@ -437,7 +456,7 @@ struct Checker {
 
   void check_outputs(const Cycle& c, const svOpenArrayHandle offset_out,
                      const svOpenArrayHandle mask_out, const svOpenArrayHandle eq_out,
-                     const svOpenArrayHandle epoch_coef_out) {
+                     const svOpenArrayHandle interp_out) {
     expect("o_irq", c.irq, (irq_status & irq_enable) != 0);
     expect("o_enable", c.enable, enable);
     expect("o_arm", c.arm, arm);
@@ -469,14 +488,11 @@ struct Checker {
       std::snprintf(name, sizeof name, "o_eq_coef[%d]", k);
       expect(name, uint32_t(*static_cast<int*>(svGetArrElemPtr1(eq_out, k))), eq[k]);
     }
-    bool differs = false;
     for (int k = 0; k < kNumCoefs; k++) {
-      std::snprintf(name, sizeof name, "o_epoch_coef[%d][%d]", k / 4, k % 4);
-      expect(name, uint32_t(*static_cast<int*>(svGetArrElemPtr1(epoch_coef_out, k))),
-             epoch_coef[k]);
-      differs |= epoch_coef[k] != interp[k];
+      std::snprintf(name, sizeof name, "o_interp_coef[%d][%d]", k / int(CBF_INTERP_TAPS),
+                    k % int(CBF_INTERP_TAPS));
+      expect(name, uint32_t(*static_cast<int*>(svGetArrElemPtr1(interp_out, k))), interp[k]);
     }
-    if (differs) cover[kCovShadowDiffers]++;
     if (c.irq) cover[kCovIrqHigh]++;
   }
 
@@ -506,7 +522,7 @@ struct Checker {
       error("block model reads 0x%08x at 0x%03x, register model 0x%08x", b.data, a, pending.data);
     }
     if (!c.pwrite && plain(a)) cover[kCovBlockRead]++;
-    if (!c.pwrite && a == CBF_REG_STATUS) {
+    if (!c.pwrite && a == CBF_REG_STATUS && block_epoch_valid) {
       uint32_t block_epoch = CBF_FIELD_GET(b.data, CBF_STATUS_EPOCH);
       if (block_epoch != (epoch & 0xFFu)) {
         error("block model epoch %u, register model %u", block_epoch, epoch & 0xFFu);
@@ -535,12 +551,12 @@ struct Checker {
 
   void cycle_step(const Cycle& c, const svOpenArrayHandle offset_out,
                   const svOpenArrayHandle mask_out, const svOpenArrayHandle eq_out,
-                  const svOpenArrayHandle epoch_coef_out) {
+                  const svOpenArrayHandle interp_out) {
     cycle++;
     if (!c.rst_n) {
       if (c.pready) error("PREADY high in reset");
       // The first reset cycle still shows the state from before the reset
-      if (!ready) check_outputs(c, offset_out, mask_out, eq_out, epoch_coef_out);
+      if (!ready) check_outputs(c, offset_out, mask_out, eq_out, interp_out);
       if (ready && last_psel) cover[kCovResetInTransfer]++;
       if (ready) block->core_reset();
       reset_state();
@@ -552,14 +568,21 @@ struct Checker {
 
     // Outputs of this cycle
     expect("PREADY", c.pready, ready);
-    check_outputs(c, offset_out, mask_out, eq_out, epoch_coef_out);
+    check_outputs(c, offset_out, mask_out, eq_out, interp_out);
     bool is_setup = c.psel && !c.penable;
     bool is_access = c.psel && c.penable && c.pready;
     if (c.psel && c.penable && !c.pready) error("wait state in an access phase");
     if (is_access) access(c);
 
-    // The capture stand-in finished arming: tell the block model
-    if (last_arming && !c.arming) block->arm_done();
+    // The capture stand-in finished or dropped an arming: tell the block model
+    if (last_arming && !c.arming) {
+      if (c.arm_dropped) {
+        block->frame_reset();
+        cover[kCovArmDropped]++;
+      } else if (!block->arming_waits()) {
+        block->arm_done();
+      }
+    }
     last_arming = c.arming;
 
     Pending done = pending;
@@ -576,15 +599,22 @@ struct Checker {
     uint32_t clear = 0;
     uint32_t enable_now = enable;
     next_arm = next_disarm = next_resume = false;
+    // An accepted ARM, or one still waiting while capture keeps it, starts its epoch
+    // in the first cycle without the hold
     bool arm_taken = arm && !c.arming;
+    bool arm_due = arm_taken || (arm_wait && c.arming);
+    if (arm_due && !c.arm_hold) epoch = (epoch + 1) & 0xFFu;
+    if (arm_due && c.arm_hold) block_epoch_valid = false;
+    if (block->arming_waits()) block_epoch_valid = false;
     if (arm_taken) {
-      std::memcpy(epoch_coef, interp, sizeof interp);
-      epoch = (epoch + 1) & 0xFFu;
       cover[kCovArmTaken]++;
+      if (c.arm_hold) cover[kCovArmHeld]++;
     } else if (arm) {
       cover[kCovArmIgnored]++;
     }
+    if (arm_wait && c.arming && !c.arm_hold) cover[kCovHoldRelease]++;
     if (disarm) cover[kCovDisarm]++;
+    if (disarm && arm_wait && c.arming) cover[kCovDisarmWaiting]++;
     if (resume) cover[kCovResume]++;
     if (is_access && done.valid && done.write) {
       bool full = (c.pstrb & 0xFu) == 0xFu;
@@ -623,7 +653,8 @@ struct Checker {
     arm = next_arm;
     disarm = next_disarm;
     resume = next_resume;
-    epoch_start = arm_taken;
+    epoch_start = arm_due && !c.arm_hold;
+    arm_wait = arm_due && c.arm_hold;
     ready = true;
     last_access = is_access;
     last_psel = c.psel;
@@ -735,7 +766,8 @@ void regs_cycle(int rst_n, int psel, int penable, int pwrite, int paddr, int pwd
                 int irq_set, int desc_head, int cpl_head, const svOpenArrayHandle inc, int epoch,
                 int epoch_start, const svOpenArrayHandle ring, int acq_length,
                 const svOpenArrayHandle offset_out, const svOpenArrayHandle mask_out,
-                const svOpenArrayHandle eq_out, const svOpenArrayHandle epoch_coef_out) {
+                const svOpenArrayHandle eq_out, const svOpenArrayHandle interp_out, int arm_hold,
+                int arm_dropped) {
   Cycle c{};
   c.rst_n = rst_n != 0;
   c.psel = psel != 0;
@@ -767,7 +799,9 @@ void regs_cycle(int rst_n, int psel, int penable, int pwrite, int paddr, int pwd
   c.epoch_start = epoch_start != 0;
   for (int k = 0; k < 10; k++) c.ring[k] = uint32_t(*static_cast<int*>(svGetArrElemPtr1(ring, k)));
   c.acq_length = uint32_t(acq_length);
-  g.cycle_step(c, offset_out, mask_out, eq_out, epoch_coef_out);
+  c.arm_hold = arm_hold != 0;
+  c.arm_dropped = arm_dropped != 0;
+  g.cycle_step(c, offset_out, mask_out, eq_out, interp_out);
 }
 
 int regs_errors() { return int(g.errors); }

@@ -8,7 +8,7 @@ module tb_regs;
   localparam int COUNT_W = 16;
   localparam int RING_W = 16;
   localparam int MASK_WORDS = (NC + 31) / 32;
-  localparam int NUM_COEFS = NUM_PHASES * NUM_TAPS;
+  localparam int NUM_COEFS = COEF_SETS * NUM_TAPS;
   localparam int NUM_COUNTERS = 16;
   localparam int PERF_CYCLES = 10;
   localparam int CLOCK_HALF = 1042;
@@ -48,7 +48,9 @@ module tb_regs;
     input int offset[],
     input int mask[],
     input int eq[],
-    input int epoch_coef[]
+    input int interp_coef[],
+    input int arm_hold,
+    input int arm_dropped
   );
   import "DPI-C" function int regs_errors();
   import "DPI-C" function int regs_finish();
@@ -101,9 +103,10 @@ module tb_regs;
   sample_t [          NC-1:0]               offset;
   logic    [          NC-1:0]               mask;
   coef_t   [NUM_EQ_COEFS-1:0]               eq_coef;
+  logic                                     arm_hold;
+  coef_table_t                              interp_coef;
   logic                                     epoch_start;
   logic    [             7:0]               epoch;
-  coef_t   [  NUM_PHASES-1:0][NUM_TAPS-1:0] epoch_coef;
 
   cbf_regs #(
       .COUNT_W(COUNT_W)
@@ -130,6 +133,7 @@ module tb_regs;
       .i_halted         (halted),
       .i_halt_cause     (halt_cause),
       .i_busy           (busy),
+      .i_arm_hold       (arm_hold),
       .i_desc_head      (desc_head),
       .i_cpl_head       (cpl_head),
       .i_irq_record     (irq_set[0]),
@@ -163,9 +167,9 @@ module tb_regs;
       .o_offset         (offset),
       .o_mask           (mask),
       .o_eq_coef        (eq_coef),
+      .o_interp_coef    (interp_coef),
       .o_epoch_start    (epoch_start),
-      .o_epoch          (epoch),
-      .o_epoch_coef     (epoch_coef)
+      .o_epoch          (epoch)
   );
 
   // Clock
@@ -270,25 +274,71 @@ module tb_regs;
   end
   /* verilator lint_on BLKSEQ */
 
-  // Capture stand-in: arming takes a few cycles, DISARM ends it at once
-  int arm_timer;
+  // Coefficient-set hold as the engine would drive it: off, on, or in random stretches
+  typedef enum {
+    HOLD_OFF,
+    HOLD_ON,
+    HOLD_RANDOM
+  } hold_mode_e;
+  hold_mode_e hold_mode;
+  int         hold_left;
+
   always @(posedge clk) begin
+    case (hold_mode)
+      HOLD_OFF: arm_hold <= 1'b0;
+      HOLD_ON:  arm_hold <= 1'b1;
+      default: begin
+        if (hold_left == 0) begin
+          arm_hold  <= 1'($urandom_range(1));
+          hold_left <= ($urandom_range(3) == 0) ? 0 : $urandom_range(1, 40);
+        end else begin
+          hold_left <= hold_left - 1;
+        end
+      end
+    endcase
+  end
+
+  // Capture stand-in. An ARM waits for its epoch start and completes a few cycles
+  // after it. A DISARM while arming is held to the end of the arming, and one while
+  // armed ends it at once. A frame reset stand-in drops a waiting arming in a cycle
+  // with the hold asserted.
+  int arm_timer;
+  bit go_seen;
+  bit disarm_held;
+  bit arm_dropped;
+  int drop_percent;
+
+  always @(posedge clk) begin
+    arm_dropped <= 1'b0;
     if (!rst_n) begin
-      arming    <= 1'b0;
-      armed     <= 1'b0;
-      arm_timer <= 0;
+      arming      <= 1'b0;
+      armed       <= 1'b0;
+      arm_timer   <= 0;
+      go_seen     <= 1'b0;
+      disarm_held <= 1'b0;
     end else if (arm && !arming) begin
-      arming    <= 1'b1;
-      armed     <= 1'b0;
-      arm_timer <= $urandom_range(2, 12);
-    end else if (disarm) begin
-      arming <= 1'b0;
-      armed  <= 1'b0;
+      arming      <= 1'b1;
+      armed       <= 1'b0;
+      go_seen     <= 1'b0;
+      disarm_held <= 1'b0;
+    end else if (disarm && !arming) begin
+      armed <= 1'b0;
+    end else if (arming && !go_seen) begin
+      if (epoch_start) begin
+        go_seen   <= 1'b1;
+        arm_timer <= $urandom_range(2, 12);
+      end else if (arm_hold && $urandom_range(99) < drop_percent) begin
+        arming      <= 1'b0;
+        disarm_held <= 1'b0;
+        arm_dropped <= 1'b1;
+      end
+      if (disarm) disarm_held <= 1'b1;
     end else if (arming) begin
+      if (disarm) disarm_held <= 1'b1;
       if (arm_timer == 0) begin
         arming <= 1'b0;
-        armed  <= 1'b1;
-      end else begin
+        armed  <= !disarm_held && !disarm;
+      end else if (arm_timer > 0) begin
         arm_timer <= arm_timer - 1;
       end
     end
@@ -324,13 +374,15 @@ module tb_regs;
     mask_padded[NC-1:0] = mask;
     for (int w = 0; w < MASK_WORDS; w++) mask_int[w] = int'(mask_padded[32*w+:32]);
     for (int k = 0; k < NUM_EQ_COEFS; k++) eq_int[k] = int'(unsigned'(eq_coef[k]));
-    for (int k = 0; k < NUM_COEFS; k++) coef_int[k] = int'(unsigned'(epoch_coef[k/4][k%4]));
+    for (int k = 0; k < NUM_COEFS; k++) begin
+      coef_int[k] = int'(unsigned'(interp_coef[k/NUM_TAPS][k%NUM_TAPS]));
+    end
     regs_cycle(int'(rst_n), int'(psel), int'(penable), int'(pwrite), int'(paddr), int'(pwdata),
                int'(pstrb), int'(prdata), int'(pready), int'(pslverr), int'(irq), int'({
                resume, disarm, arm, enable}), int'({busy, halt_cause, halted, arming, armed}),
                int'(irq_set), int'(desc_head), int'(cpl_head), inc_int, int'(epoch),
                int'(epoch_start), ring_int, int'(acq_length), offset_int, mask_int, eq_int,
-               coef_int);
+               coef_int, int'(arm_hold), int'(arm_dropped));
     if (regs_errors() != 0) $fatal(1, "tb_regs: FAIL");
   end
   /* verilator lint_on BLKSEQ */
@@ -380,7 +432,7 @@ module tb_regs;
       5: return (NC < 128) ? 'h100 + 4 * $urandom_range(NC, 127) : 'h30C;
       6: return 'h300 + 4 * $urandom_range(MASK_WORDS, 3);
       7: return 'h31C + 4 * $urandom_range(56);
-      8: return 'h500 + 4 * $urandom_range(703);
+      8: return 'h820 + 4 * $urandom_range(503);
       default: return (NC < 128) ? 'h200 + 4 * $urandom_range(63) : 'h3FC;
     endcase
   endfunction
@@ -455,6 +507,10 @@ module tb_regs;
     xfer_t t;
 
     reset_request = 0;
+    hold_mode = HOLD_OFF;
+    hold_left = 0;
+    drop_percent = 0;
+    arm_hold = 1'b0;
     event_percent = 30;
     events_on = 1'b1;
     wrap_mode = 1'b0;
@@ -540,7 +596,7 @@ module tb_regs;
     for (int i = 0; i < 8; i++) rd('h090, $urandom_range(3));
     drain();
 
-    // Epoch set: coefficients taken at an accepted ARM, later writes stay in the registers
+    // Shadow coefficients around an accepted ARM
     events_on = 1'b0;
     for (int k = 0; k < NUM_COEFS; k++) wr('h400 + 4 * k, $urandom);
     wr('h008, 'h3);
@@ -567,6 +623,71 @@ module tb_regs;
       if ($urandom_range(2) == 0) wr('h008, 'h5, 'hF, $urandom_range(8));
       rd('h00C, $urandom_range(6));
     end
+    drain();
+
+    // An ARM held for a coefficient set starts its epoch the cycle after the release,
+    // with coefficient writes during the wait
+    hold_mode = HOLD_ON;
+    wr('h008, 'h2);
+    repeat (10) rd('h00C, 2);
+    for (int k = 0; k < 16; k++) wr('h400 + 4 * $urandom_range(NUM_COEFS - 1), $urandom);
+    wr('h008, 'h2, 'hF, 3);
+    drain();
+    hold_mode = HOLD_OFF;
+    repeat (20) rd('h00C, 1);
+    drain();
+
+    // A DISARM during the wait is held, and a second ARM is ignored
+    hold_mode = HOLD_ON;
+    wr('h008, 'h2, 'hF, 4);
+    wr('h008, 'h4, 'hF, 6);
+    wr('h008, 'h2, 'hF, 2);
+    repeat (10) rd('h00C, 3);
+    drain();
+    hold_mode = HOLD_OFF;
+    repeat (20) rd('h00C, 1);
+    drain();
+
+    // A frame reset drops a waiting arming, and no epoch start follows the release
+    hold_mode = HOLD_ON;
+    drop_percent = 10;
+    wr('h008, 'h2, 'hF, 4);
+    repeat (20) rd('h00C, 2);
+    drain();
+    drop_percent = 0;
+    hold_mode = HOLD_OFF;
+    repeat (10) rd('h00C, 1);
+    wr('h008, 'h2, 'hF, 4);
+    repeat (20) rd('h00C, 1);
+    drain();
+
+    // A core reset during the wait
+    hold_mode = HOLD_ON;
+    wr('h008, 'h2, 'hF, 4);
+    repeat (6) rd('h00C, 2);
+    drain();
+    reset_now(5);
+    hold_mode = HOLD_OFF;
+    wr('h008, 'h2, 'hF, 2);
+    repeat (10) rd('h00C, 1);
+    drain();
+
+    // The hold in random stretches against ARM and DISARM at random distances
+    hold_mode = HOLD_RANDOM;
+    drop_percent = 2;
+    for (int i = 0; i < 200; i++) begin
+      if ($urandom_range(1) == 0) wr('h400 + 4 * $urandom_range(NUM_COEFS - 1), $urandom);
+      case ($urandom_range(3))
+        0: wr('h008, 'h2, 'hF, $urandom_range(6));
+        1: wr('h008, 'h4, 'hF, $urandom_range(6));
+        2: wr('h008, 'h6, 'hF, $urandom_range(6));
+        default: rd('h00C, $urandom_range(20));
+      endcase
+    end
+    drain();
+    drop_percent = 0;
+    hold_mode = HOLD_OFF;
+    repeat (40) rd('h00C, 1);
     drain();
 
     // Resets in the middle of traffic, each followed by a setup in its first cycle out
