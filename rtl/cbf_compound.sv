@@ -2,8 +2,8 @@
 //
 // The tile sits in single-port RAM banks as pair words, one per band and column
 // pair, holding both columns of the pair at every depth. Each beat reads its pair
-// word, adds the tree sums in two stages (low TREE_W bits, then the carry into the
-// top) and writes the result back RMW_DIST cycles after the read, in another bank.
+// word, adds the tree sums in two stages (low 24 bits, then the carry into the top)
+// and writes the result back RMW_DIST cycles after the read, in another bank.
 // Pairs map to banks in runs of RMW_DIST, so the reads of one beat and the
 // write-back of the beat RMW_DIST earlier never share a bank. Where a pair word is
 // narrower than a RAM line, FOLD words of distant bands share a line, and every
@@ -43,8 +43,8 @@ module cbf_compound
   localparam int FOLD_W = (FOLD > 1) ? $clog2(FOLD) : 1;
   localparam int DEEP_W = (DEEP > 1) ? $clog2(DEEP) : 1;
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int LO_W = TREE_W;
-  localparam int HI_W = ACC_W - TREE_W;
+  localparam int LO_W = 24;  // widest add of one stage
+  localparam int HI_W = ACC_W - LO_W;
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [FOLD_W-1:0] slot_t;
@@ -161,20 +161,26 @@ module cbf_compound
   end
 
   // Stage 4: low add
-  pair_word_t            s3_old;
-  logic                  s4_valid_r;
-  beat_ctx_t             s4_ctx_r;
-  place_t                s4_place_r;
-  line_t                 s4_line_r;
-  logic       [LO_W-1:0] s4_lo_r    [NUM_DEPTHS][2];
-  logic                  s4_carry_r [NUM_DEPTHS][2];
-  logic       [HI_W-1:0] s4_hi_r    [NUM_DEPTHS][2];
-  logic                  s4_sign_r  [NUM_DEPTHS][2];
+  pair_word_t                            s3_old;
+  acc_t       [     1:0][NUM_DEPTHS-1:0] s3_sum_wide;
+  logic                                  s4_valid_r;
+  beat_ctx_t                             s4_ctx_r;
+  place_t                                s4_place_r;
+  line_t                                 s4_line_r;
+  logic       [LO_W-1:0]                 s4_lo_r     [NUM_DEPTHS][2];
+  logic                                  s4_carry_r  [NUM_DEPTHS][2];
+  logic       [HI_W-1:0]                 s4_hi_r     [NUM_DEPTHS][2];
+  logic       [HI_W-1:0]                 s4_sum_hi_r [NUM_DEPTHS][2];
 
   always_comb begin
     s3_old = pair_word_t'(s3_line_r[slot_index(s3_place_r.slot)*PAIR_BITS+:PAIR_BITS]);
     if (s3_ctx_r.band.role != ROLE_MIDDLE && s3_ctx_r.band.role != ROLE_LAST) begin
       s3_old = '0;
+    end
+    for (int t = 0; t < 2; t++) begin
+      for (int d = 0; d < NUM_DEPTHS; d++) begin
+        s3_sum_wide[t][d] = acc_t'(s3_sum_r[d][t]);
+      end
     end
   end
 
@@ -193,9 +199,9 @@ module cbf_compound
     for (int d = 0; d < NUM_DEPTHS; d++) begin
       for (int t = 0; t < 2; t++) begin
         {s4_carry_r[d][t], s4_lo_r[d][t]} <= (LO_W + 1)'(s3_old[t][d][LO_W-1:0]) +
-            (LO_W + 1)'(unsigned'(s3_sum_r[d][t]));
+            (LO_W + 1)'(s3_sum_wide[t][d][LO_W-1:0]);
         s4_hi_r[d][t] <= s3_old[t][d][ACC_W-1:LO_W];
-        s4_sign_r[d][t] <= s3_sum_r[d][t][TREE_W-1];
+        s4_sum_hi_r[d][t] <= s3_sum_wide[t][d][ACC_W-1:LO_W];
       end
     end
   end
@@ -213,8 +219,7 @@ module cbf_compound
     for (int d = 0; d < NUM_DEPTHS; d++) begin
       for (int t = 0; t < 2; t++) begin
         s4_pix[t][d][LO_W-1:0] = s4_lo_r[d][t];
-        s4_pix[t][d][ACC_W-1:LO_W] = s4_hi_r[d][t] + {HI_W{s4_sign_r[d][t]}} +
-            HI_W'(s4_carry_r[d][t]);
+        s4_pix[t][d][ACC_W-1:LO_W] = s4_hi_r[d][t] + s4_sum_hi_r[d][t] + HI_W'(s4_carry_r[d][t]);
       end
     end
     s4_line_new = s4_line_r;

@@ -10,13 +10,14 @@ module cbf_datapath
     input logic i_clk,
     input logic i_rst_n,
 
-    // Configuration banks
-    input  cfg_bank_t [1:0]                             i_cfg,
-    input  logic      [1:0]                             i_cfg_load,
-    output logic      [1:0]                             o_cfg_ready,
-    output logic      [1:0][HALF_APERTURE:1][THR_W-1:0] o_thr,
-    output logic      [1:0][HALF_APERTURE:0][DSQ_W-1:0] o_dsq,
-    output slope_t    [1:0][ MAX_ANGLES-1:0]            o_slope,
+    // Configuration banks and the coefficient sets of two epochs
+    input  cfg_bank_t   [1:0]                             i_cfg,
+    input  coef_table_t [1:0]                             i_coef_set,
+    input  logic        [1:0]                             i_cfg_load,
+    output logic        [1:0]                             o_cfg_ready,
+    output logic        [1:0][HALF_APERTURE:1][THR_W-1:0] o_thr,
+    output logic        [1:0][HALF_APERTURE:0][DSQ_W-1:0] o_dsq,
+    output slope_t      [1:0][ MAX_ANGLES-1:0]            o_slope,
 
     // Band preparation and issue
     input  logic  i_prep_valid,
@@ -57,15 +58,26 @@ module cbf_datapath
 );
 
   // Bank fields used after the delay generator
-  coef_t  [1:0][NUM_PHASES-1:0][NUM_TAPS-1:0] coef;
-  shift_t [1:0]                               out_shift;
-  addr_t  [1:0]                               image_base;
+  shift_t [1:0] out_shift;
+  addr_t  [1:0] image_base;
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      coef[bank]       = i_cfg[bank].coef;
       out_shift[bank]  = i_cfg[bank].out_shift;
       image_base[bank] = i_cfg[bank].image_base;
+    end
+  end
+
+  // Coefficient set of each bank
+  //
+  // The selection is registered so that its broadcast to every slice starts from a
+  // flop. A bank's set changes only while none of its bands is held, so the cycle of
+  // lag is never seen.
+  coef_table_t [1:0] coef_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      coef_r[bank] <= i_coef_set[i_cfg[bank].coef_set];
     end
   end
 
@@ -121,7 +133,7 @@ module cbf_datapath
   cbf_interp_array u_interp (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_coef     (coef),
+      .i_coef     (coef_r),
       .i_valid    (dly_valid),
       .i_ctx      (dly_ctx),
       .i_base     (dly_base),
@@ -199,6 +211,11 @@ module cbf_datapath
   );
 
   // Assertions
+  a_interp_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dly_valid |-> ##INTERP_LATENCY interp_valid)
+  else $error("array output not %0d cycles after its input", INTERP_LATENCY);
+
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_issue_ready)
   else $error("band issued without a ready table");
@@ -206,5 +223,15 @@ module cbf_datapath
   a_pix_after_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pix_valid |-> pix_ctx.band.role inside {ROLE_LAST, ROLE_ONLY})
   else $error("output beat from a pass that does not produce output");
+
+`ifndef SYNTHESIS
+  logic coef_current;
+
+  assign coef_current = coef_r[dly_ctx.band.bank] == i_coef_set[i_cfg[dly_ctx.band.bank].coef_set];
+
+  a_coef_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dly_valid |-> coef_current)
+  else $error("coefficient set of bank %0d changed under a running band", dly_ctx.band.bank);
+`endif
 
 endmodule

@@ -53,7 +53,8 @@ module cbf_delay_build
     output logic [BASE_W+TX_FRAC-RX_FRAC-1:0] o_seed
 );
 
-  // Transmit accumulator: tx + 2^14 + ((8 - T0) << 15), so that bits [37:15] are the base
+  // Transmit accumulator: tx + 2^14 + ((2 - T0) << 15), so that bits [37:15] are the
+  // base. The 2 rounds the Q.8 sum to the Q.6 total delay.
   localparam int TXA_SHIFT = TX_FRAC - RX_FRAC;
   localparam int TXA_W = BASE_W + TXA_SHIFT;
   localparam int TXA_LO_W = 24;

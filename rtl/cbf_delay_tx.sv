@@ -1,7 +1,7 @@
 // Transmit delays of a running band
 
-// Each depth and column keeps tx + 2^14 + ((8 - T0) << 15) in Q.23, so its bits
-// [37:15] are the base tx8 - T0 + 8. The accumulators are seeded at issue from the
+// Each depth and column keeps tx + 2^14 + ((2 - T0) << 15) in Q.23, so its bits
+// [37:15] are the base tx8 - T0 + 2. The accumulators are seeded at issue from the
 // buffer of the band and add S once per beat. Each is split at bit 24 with the carry of
 // the low half registered, so the value is high + carry : low and the output register
 // resolves the carry with a 14-bit increment.

@@ -57,9 +57,9 @@ module cbf_out
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int BASE_ALIGN = 4096;
 
-  // Address add, split so no stage holds more than a TREE_W-bit add
+  // Address add, split so no stage holds more than a 24-bit add
   localparam int ROW_SHIFT = $clog2(IMG_ROW_BYTES);
-  localparam int ADDR_LO_W = TREE_W;
+  localparam int ADDR_LO_W = 24;
   localparam int ADDR_HI_W = AXI_ADDR_W - ADDR_LO_W;
 
   // Saturation works on the low SAT_W bits once the value is known to fit them

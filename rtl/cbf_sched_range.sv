@@ -1,8 +1,8 @@
 // Row ranges of bands and passes
 
-// A request names an angle and a run of image rows. The lowest row read is n - 1 at the
+// A request names an angle and a run of image rows. The lowest row read is n - 3 at the
 // first row, the leading column and offset 0, where the receive delay is r / 2 exactly.
-// The highest is n + 2 at the last row, the trailing column and the widest aperture
+// The highest is n + 4 at the last row, the trailing column and the widest aperture
 // offset, which takes one square root. Both use the datapath's roundings, then are
 // clipped to the acquisition. Results leave in request order at a fixed latency and
 // are steered to the requester's queue, so a requester keeps room for what it asked.
@@ -62,9 +62,12 @@ module cbf_sched_range
   localparam int ENTRIES = 8;
   localparam int ENTRY_W = $clog2(ENTRIES);
 
-  // Rows after the numeric contract's tap offsets: n - 1 and n + 2, in Q.8
-  localparam int LOW_ADJUST = 8 - (1 << RX_FRAC);
-  localparam int HIGH_ADJUST = 8 + (2 << RX_FRAC);
+  // Rounding of the Q.8 sum to the total delay, then the first and last tap rows
+  // n - TAP_LEAD and n + TAP_TRAIL, all in Q.8
+  localparam int DELAY_ROUND = 2 ** (RX_FRAC - DELAY_FRAC - 1);
+  localparam int TAP_TRAIL = NUM_TAPS - 1 - TAP_LEAD;
+  localparam int LOW_ADJUST = DELAY_ROUND - (TAP_LEAD << RX_FRAC);
+  localparam int HIGH_ADJUST = DELAY_ROUND + (TAP_TRAIL << RX_FRAC);
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [SROW_W-1:0] srow_t;
@@ -450,6 +453,6 @@ module cbf_sched_range
 
   // The trailing delay never falls below the leading one
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   q1_valid_r |-> high_row >= low_row + srow_t'(3));
+                   q1_valid_r |-> high_row >= low_row + srow_t'(NUM_TAPS - 1));
 
 endmodule

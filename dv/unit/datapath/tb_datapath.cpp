@@ -86,6 +86,8 @@ struct Ensemble {
   uint32_t expected_sat = 0;
   int bank = 0;
   int tag = 0;
+  int epoch = 0;
+  int coef_set = 0;
   uint64_t image_bytes = 0;
   std::vector<uint8_t> image;
   std::vector<uint8_t> writes;
@@ -165,6 +167,7 @@ class Bench {
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   void build_ensemble(int e);
   void choose_params(int e, cbf::EnsembleParams& p, std::string& kind);
+  void draw_coefs(cbf::EnsembleParams& p, bool coherent);
   bool params_legal(const cbf::EnsembleParams& p) const;
   void plan_ensemble(int e);
   void rows_read(const Ensemble& en, int angle, int row, int length, int* low, int* high) const;
@@ -205,6 +208,9 @@ class Bench {
   int next_load_ = 0;
   int load_driven_ = 0;
   int load_ensemble_[2] = {0, 0};
+  int coef_ensemble_[2] = {0, 0};
+  int coef_loads_ = 0;
+  int coef_crossed_ = 0;
 
   // Preparation and issue
   int prep_next_ = 0;
@@ -339,17 +345,26 @@ void Bench::choose_params(int e, cbf::EnsembleParams& p, std::string& kind) {
     if (window_kind == 1 && chance(0.3)) w = 0;
     p.window[j] = static_cast<uint16_t>(w);
   }
+}
+
+// Coefficient table of an epoch: a windowed sinc with noise, random codes, or large
+// codes that drive coherent data to the limits of the sums
+void Bench::draw_coefs(cbf::EnsembleParams& p, bool coherent) {
   const bool realistic = chance(0.5);
-  for (int ph = 0; ph < 16; ++ph) {
-    for (int j = 0; j < 4; ++j) {
+  for (int ph = 0; ph < cbf::kCoefSets; ++ph) {
+    for (int j = 0; j < cbf::kNumTaps; ++j) {
       int h;
-      if (realistic) {
-        static const int kBase[4] = {-40, 900, 200, -36};
-        h = kBase[j] + rand_int(-100, 100);
+      if (coherent) {
+        h = rand_int(1200, 2047);
+      } else if (realistic) {
+        const double x = j - cbf::kTapLead - ph / 64.0;
+        const double sinc = std::fabs(x) < 1e-9 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+        const double window = 0.5 + 0.5 * std::cos(M_PI * x / (cbf::kNumTaps / 2 + 0.5));
+        h = static_cast<int>(std::lround(1024.0 * sinc * window)) + rand_int(-40, 40);
       } else {
         h = rand_int(-2048, 2047);
       }
-      p.coef[ph][j] = static_cast<int16_t>(h);
+      p.coef[ph][j] = static_cast<int16_t>(std::max(-2048, std::min(2047, h)));
     }
   }
 }
@@ -391,11 +406,19 @@ void Bench::build_ensemble(int e) {
       }
     }
     for (int j = 0; j < 64; ++j) p.window[j] = static_cast<uint16_t>(rand_int(900, 1023));
-    for (int ph = 0; ph < 16; ++ph) {
-      for (int j = 0; j < 4; ++j) p.coef[ph][j] = static_cast<int16_t>(rand_int(1200, 2047));
-    }
     p.out_shift = rand_int(0, 11);
   }
+
+  // Coefficient epochs: a run of ensembles shares one table, and the epochs take the
+  // two sets in turn, so a bank often uses the set of the other number
+  if (e == 0 || coherent || chance(0.5)) {
+    en.epoch = e == 0 ? 0 : ens_[e - 1].epoch + 1;
+    draw_coefs(p, coherent);
+  } else {
+    en.epoch = ens_[e - 1].epoch;
+    std::memcpy(p.coef, ens_[e - 1].params.coef, sizeof p.coef);
+  }
+  en.coef_set = en.epoch % 2;
   en.derived = cbf::derive(p, g_.channels);
   en.bank = e % 2;
   en.tag = e % kTags;
@@ -473,9 +496,9 @@ void Bench::build_ensemble(int e) {
     angles += text;
   }
   const long nonzero = std::count_if(en.expected.begin(), en.expected.end(), [](int16_t v) { return v != 0; });
-  std::printf("ensemble %d: bank %d tag %d, angles%s, K %u FNUM %u T0 %d (%s), rows %d+%d, shift %d, amplitude %d, "
-              "model: %ld of %zu pixels nonzero, %u saturated\n",
-              e, en.bank, en.tag, angles.c_str(), p.k, p.fnum, p.t0, en.kind.c_str(), p.first_row, p.row_count,
+  std::printf("ensemble %d: bank %d tag %d epoch %d set %d, angles%s, K %u FNUM %u T0 %d (%s), rows %d+%d, shift %d, "
+              "amplitude %d, model: %ld of %zu pixels nonzero, %u saturated\n",
+              e, en.bank, en.tag, en.epoch, en.coef_set, angles.c_str(), p.k, p.fnum, p.t0, en.kind.c_str(), p.first_row, p.row_count,
               p.out_shift, amp, nonzero, en.expected.size(), en.expected_sat);
 }
 
@@ -490,10 +513,10 @@ void Bench::rows_read(const Ensemble& en, int angle, int row, int length, int* l
       for (int d = -32; d <= 31; ++d) {
         const int element = c + d;
         if (element < 0 || element >= g_.channels || std::abs(d) > m) continue;
-        const int32_t t = cbf::t16(base, cbf::rx8(en.derived, r, std::abs(d)));
-        const int n = t >> 4;
-        for (int tap = 0; tap < 4; ++tap) {
-          const int tap_row = n - 1 + tap;
+        const int32_t t = cbf::t64(base, cbf::rx8(en.derived, r, std::abs(d)));
+        const int n = t >> 6;
+        for (int tap = 0; tap < cbf::kNumTaps; ++tap) {
+          const int tap_row = n - cbf::kTapLead + tap;
           if (tap_row < 0 || tap_row >= length) continue;
           lo = std::min(lo, tap_row);
           hi = std::max(hi, tap_row);
@@ -639,7 +662,9 @@ int Bench::cfg_field(int e, int field, int index) const {
     case 11:
       return p.window[index];
     case 12:
-      return p.coef[index / 4][index % 4];
+      return p.coef[index / cbf::kNumTaps][index % cbf::kNumTaps];
+    case 13:
+      return ens_[e].coef_set;
     default:
       return 0;
   }
@@ -721,6 +746,9 @@ enum Output {
   kOutAbortTag,
   kOutReleaseValid,
   kOutReleaseTag,
+  kOutCoefLoad,
+  kOutCoefEnsemble0,
+  kOutCoefEnsemble1,
   kOutputs
 };
 
@@ -996,24 +1024,39 @@ void Bench::drive(int* out, svBitVecVal* wr_bits) {
   for (int i = 0; i < 16; ++i) wr_bits[i] = 0;
   if (cycle_ >= phase_end_) new_phase();
 
-  // Bank loads, in ensemble order, once the bank's previous ensemble is complete
+  // Bank loads, in ensemble order, once the bank's previous ensemble is complete. The
+  // first ensemble of an epoch also writes its coefficient set, which waits until every
+  // ensemble of the set's previous epoch is complete.
   load_driven_ = 0;
   if (next_load_ < static_cast<int>(ens_.size())) {
     const int e = next_load_;
     const int b = ens_[e].bank;
+    const int set = ens_[e].coef_set;
     const int previous = bank_ensemble_[b];
-    if (previous < 0 || ens_[previous].complete) {
+    const bool new_epoch = e == 0 || ens_[e - 1].epoch != ens_[e].epoch;
+    bool set_free = true;
+    for (int k = 0; k < e && new_epoch; ++k) set_free = set_free && (ens_[k].coef_set != set || ens_[k].complete);
+    if ((previous < 0 || ens_[previous].complete) && set_free) {
       load_driven_ = 1 << b;
       load_ensemble_[b] = e;
       bank_ensemble_[b] = e;
       bank_ready_[b] = false;
       ++next_load_;
       out[kOutCfgLoad] = load_driven_;
-      if (verbose_) std::printf("cycle %ld: load ensemble %d into bank %d\n", cycle_ + 1, e, b);
+      if (new_epoch) {
+        out[kOutCoefLoad] = 1 << set;
+        coef_ensemble_[set] = e;
+        ++coef_loads_;
+      }
+      if (set != b) ++coef_crossed_;
+      if (verbose_) std::printf("cycle %ld: load ensemble %d into bank %d, set %d%s\n", cycle_ + 1, e, b, set,
+                                new_epoch ? " (written)" : "");
     }
   }
   out[kOutCfgEnsemble0] = load_ensemble_[0];
   out[kOutCfgEnsemble1] = load_ensemble_[1];
+  out[kOutCoefEnsemble0] = coef_ensemble_[0];
+  out[kOutCoefEnsemble1] = coef_ensemble_[1];
 
   // Preparation: hold a band until it is taken
   if (!prep_driven_ && prep_next_ < static_cast<int>(bands_.size())) {
@@ -1244,9 +1287,10 @@ int Bench::finish() {
   for (const Band& b : bands_) empty += b.low > b.high;
   std::printf("coverage: %zu bands (%ld back to back, %ld reading no row), %ld rows landed (%ld past L), "
               "cycles waiting for rows %ld and for a credit %ld, %d multi-tile, %d aborted, %d saturating ensembles, "
-              "%d tags reused (%d after an abort)\n",
+              "%d tags reused (%d after an abort), %d coefficient sets written, %d ensembles on the set of the other "
+              "bank\n",
               bands_.size(), back_to_back_, empty, rows_landed_, stale_rows_, waits_rows_, waits_credit_, tiles,
-              aborted, saturated, tags_reused_, aborted_tags_reused_);
+              aborted, saturated, tags_reused_, aborted_tags_reused_, coef_loads_, coef_crossed_);
   std::printf("%s: %d errors, %ld cycles\n", errors_ ? "FAIL" : "PASS", errors_, cycle_);
   return errors_;
 }

@@ -4,7 +4,7 @@ module tb_datapath;
   import cbf_pkg::*;
 
   localparam int NUM_INPUTS = 16;
-  localparam int NUM_OUTPUTS = 24;
+  localparam int NUM_OUTPUTS = 27;
   localparam int RESET_CYCLES = 8;
 
   import "DPI-C" function int dp_init(
@@ -37,6 +37,7 @@ module tb_datapath;
   logic rst_n;
 
   cfg_bank_t [1:0] cfg;
+  coef_table_t [1:0] coef_set;
   logic [1:0] cfg_load;
   logic [1:0] cfg_ready;
   logic prep_valid;
@@ -74,6 +75,7 @@ module tb_datapath;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
+      .i_coef_set     (coef_set),
       .i_cfg_load     (cfg_load),
       .o_cfg_ready    (cfg_ready),
       .i_prep_valid   (prep_valid),
@@ -127,11 +129,17 @@ module tb_datapath;
     bank.out_shift = shift_t'(dp_cfg(ensemble, 8, 0));
     bank.image_base = {8'(dp_cfg(ensemble, 10, 0)), 32'(dp_cfg(ensemble, 9, 0))};
     for (int j = 0; j < WINDOW_TAPS; j++) bank.window[j] = apod_t'(dp_cfg(ensemble, 11, j));
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      for (int j = 0; j < NUM_TAPS; j++)
-      bank.coef[p][j] = coef_t'(dp_cfg(ensemble, 12, NUM_TAPS * p + j));
-    end
+    bank.coef_set = dp_cfg(ensemble, 13, 0) != 0;
     return bank;
+  endfunction
+
+  // Coefficient table of the epoch that starts with this ensemble
+  function automatic coef_table_t coef_table_of(input int ensemble);
+    coef_table_t coefs;
+    for (int p = 0; p < COEF_SETS; p++) begin
+      for (int j = 0; j < NUM_TAPS; j++) coefs[p][j] = coef_t'(dp_cfg(ensemble, 12, NUM_TAPS * p + j));
+    end
+    return coefs;
   endfunction
 
   initial begin
@@ -196,6 +204,7 @@ module tb_datapath;
   always @(posedge clk) begin
     if (!rst_n) begin
       cfg <= '0;
+      coef_set <= '0;
       cfg_load <= '0;
       prep_valid <= 1'b0;
       prep_band <= '0;
@@ -220,6 +229,9 @@ module tb_datapath;
         if (out_bits[0*32+b]) cfg[b] <= bank_of(int'(out_bits[(1+b)*32+:32]));
       end
       cfg_load <= out_bits[0*32+:2];
+      for (int s = 0; s < 2; s++) begin
+        if (out_bits[24*32+s]) coef_set[s] <= coef_table_of(int'(out_bits[(25+s)*32+:32]));
+      end
 
       band.bank = out_bits[4*32];
       band.tag = tag_t'(out_bits[5*32+:32]);

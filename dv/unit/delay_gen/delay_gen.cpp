@@ -151,7 +151,7 @@ extern "C" int dg_band_angle(int e, int i) { return ensembles[size_t(e)].bands[s
 extern "C" int dg_band_row(int e, int i) { return ensembles[size_t(e)].bands[size_t(i)].row; }
 extern "C" int dg_band_gap(int e, int i) { return ensembles[size_t(e)].bands[size_t(i)].gap; }
 
-// o_base of depth j and column p + col * NUM_PAIRS: tx8 - T0 + 8
+// o_base of depth j and column p + col * NUM_PAIRS: tx8 - T0 + 2
 extern "C" void dg_check_base(int e, int angle, int row, int pair, int depth, int col, int base) {
   const Ensemble& ens = ensembles[size_t(e)];
   int c = pair + col * (channels / 2);

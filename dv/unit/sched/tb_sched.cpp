@@ -987,9 +987,9 @@ void Bench::check_band_rows(Band& b) {
       for (int off = -half; off < half; ++off) {
         int e = c + off;
         if (e < 0 || e >= g_.channels || w[off + 32] == 0) continue;
-        int64_t n = cbf::asr(cbf::t16(base, rx[std::abs(off)]), 4);
-        for (int k = 0; k < 4; ++k) {
-          int64_t row = n - 1 + k;
+        int64_t n = cbf::asr(cbf::t64(base, rx[std::abs(off)]), 6);
+        for (int k = 0; k < cbf::kNumTaps; ++k) {
+          int64_t row = n - cbf::kTapLead + k;
           if (row < 0 || row >= q.length) continue;
           int pos = int((row + b.pos_off) & (g_.buf_depth - 1));
           int beat = e / g_.beat_channels;
