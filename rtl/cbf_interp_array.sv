@@ -2,7 +2,7 @@
 // interpolated samples per beat. We add the receive delay of every ring position to
 // the base of both columns of the pair in the first stage, so each slice only picks
 // its column, and slices e and e + APERTURE share the adds and the weight delay line.
-// The array has a fixed latency of OUT_STAGE cycles and never stalls.
+// The array has a fixed latency of INTERP_LATENCY cycles and never stalls.
 
 module cbf_interp_array
   import cbf_pkg::*;
@@ -11,11 +11,11 @@ module cbf_interp_array
     input logic i_rst_n,
 
     // Beat from the delay generator
-    input logic                                                      i_valid,
-    input beat_ctx_t                                                 i_ctx,
-    input base_t      [NUM_DEPTHS-1:0][           1:0]               i_base,
-    input dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0]               i_ring,
-    input coef_t      [           1:0][NUM_PHASES-1:0][NUM_TAPS-1:0] i_coef,
+    input logic                                         i_valid,
+    input beat_ctx_t                                    i_ctx,
+    input base_t       [NUM_DEPTHS-1:0][           1:0] i_base,
+    input dly_entry_t  [  APERTURE-1:0][NUM_DEPTHS-1:0] i_ring,
+    input coef_table_t [           1:0]                 i_coef,
 
     // Channel buffer reads
     output logic                                       o_rd_valid,
@@ -30,15 +30,22 @@ module cbf_interp_array
     output logic                                           o_read_done
 );
 
-  // Stage of each step, counted in cycles after i_valid. The slice takes five stages
-  // from the window to its result: taps, products, two sums and the weight.
+  // Stage of each step, counted in cycles after i_valid. From the window the slice
+  // takes one stage for the taps and coefficients, one for the partial products,
+  // four for the tap sum and two for the weight.
   localparam int DELAY_STAGE = 1;
   localparam int RD_STAGE = 2;
-  localparam int TAP_STAGE = RD_STAGE + CHBUF_RD_LAT;
-  localparam int WEIGHT_STAGE = TAP_STAGE + 4;
-  localparam int OUT_STAGE = WEIGHT_STAGE + 1;
+  localparam int WINDOW_STAGE = RD_STAGE + CHBUF_RD_LAT;
+  localparam int PRODUCT_STAGE = WINDOW_STAGE + 1;
+  localparam int WEIGHT_STAGE = PRODUCT_STAGE + 5;
+  localparam int OUT_STAGE = WEIGHT_STAGE + 2;
 
   localparam int TSUM_W = BASE_W + 1;
+  localparam int TSUM_SHIFT = RX_FRAC - DELAY_FRAC;
+
+  if (OUT_STAGE != INTERP_LATENCY) begin : g_latency_check
+    $error("the slices take %0d cycles, the package says %0d", OUT_STAGE, INTERP_LATENCY);
+  end
 
   typedef logic signed [TSUM_W-1:0] tsum_t;
 
@@ -70,9 +77,12 @@ module cbf_interp_array
     ctx_r <= {ctx_r[OUT_STAGE-1:1], i_ctx};
   end
 
-  // Total delay of each ring position for both columns
+  // Total delay of each ring position for both columns, and the band's window
+  // limits seen from the first tap
   tsum_t  [APERTURE-1:0][NUM_DEPTHS-1:0][1:0] tsum;
-  delay_t [APERTURE-1:0][NUM_DEPTHS-1:0][1:0] t16_r;
+  delay_t [APERTURE-1:0][NUM_DEPTHS-1:0][1:0] t64_r;
+  pos_t                                       pos_lead_r;
+  len_t                                       length_lead_r;
 
   always_comb begin
     for (int ring = 0; ring < APERTURE; ring++) begin
@@ -89,14 +99,16 @@ module cbf_interp_array
     for (int ring = 0; ring < APERTURE; ring++) begin
       for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
         for (int column = 0; column < 2; column++) begin
-          t16_r[ring][depth][column] <= delay_t'(tsum[ring][depth][column] >>> DELAY_FRAC);
+          t64_r[ring][depth][column] <= delay_t'(tsum[ring][depth][column] >>> TSUM_SHIFT);
         end
       end
     end
+    pos_lead_r    <= i_ctx.band.pos_off - pos_t'(TAP_LEAD);
+    length_lead_r <= i_ctx.band.length + len_t'(TAP_LEAD);
   end
 
-  // Weights wait for the filtered samples
-  apod_t [WEIGHT_STAGE:DELAY_STAGE][APERTURE-1:0][NUM_DEPTHS-1:0] weight_r;
+  // Weights wait for the filtered samples, and the slices take them a cycle ahead
+  apod_t [WEIGHT_STAGE-1:DELAY_STAGE][APERTURE-1:0][NUM_DEPTHS-1:0] weight_r;
 
   always_ff @(posedge i_clk) begin
     for (int ring = 0; ring < APERTURE; ring++) begin
@@ -104,32 +116,37 @@ module cbf_interp_array
         weight_r[DELAY_STAGE][ring][depth] <= i_ring[ring][depth].weight;
       end
     end
-    for (int stage = DELAY_STAGE + 1; stage <= WEIGHT_STAGE; stage++) begin
+    for (int stage = DELAY_STAGE + 1; stage < WEIGHT_STAGE; stage++) begin
       weight_r[stage] <= weight_r[stage-1];
     end
   end
 
   // Coefficients of the beat's bank
-  coef_t [NUM_PHASES-1:0][NUM_TAPS-1:0] coef_r;
+  coef_table_t coef_r;
 
   always_ff @(posedge i_clk) begin
-    coef_r <= i_coef[ctx_r[TAP_STAGE-1].band.bank];
+    coef_r <= i_coef[ctx_r[WINDOW_STAGE-1].band.bank];
   end
 
-  // Column of each slice, at the delay stage and at the weight stage
+  // Column of each slice, registered for the delay stage and the output, and a
+  // cycle ahead of the weight stage
   col_sel_e [NUM_CHANNELS-1:0] delay_sel;
-  col_sel_e [NUM_CHANNELS-1:0] weight_sel;
+  logic     [NUM_CHANNELS-1:0] weight_active;
+  col_sel_e [NUM_CHANNELS-1:0] out_sel;
+  col_sel_e [NUM_CHANNELS-1:0] delay_sel_r;
   col_sel_e [NUM_CHANNELS-1:0] sel_r;
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      delay_sel[channel]  = column_of(channel, ctx_r[DELAY_STAGE].pair);
-      weight_sel[channel] = column_of(channel, ctx_r[WEIGHT_STAGE].pair);
+      delay_sel[channel]     = column_of(channel, i_ctx.pair);
+      weight_active[channel] = column_of(channel, ctx_r[WEIGHT_STAGE-1].pair) != COL_IDLE;
+      out_sel[channel]       = column_of(channel, ctx_r[OUT_STAGE-1].pair);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sel_r <= weight_sel;
+    delay_sel_r <= delay_sel;
+    sel_r       <= out_sel;
   end
 
   // Slices
@@ -137,19 +154,19 @@ module cbf_interp_array
 
   for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_slice
     cbf_interp_slice u_slice (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_valid   (valid_r[DELAY_STAGE]),
-        .i_sel     (delay_sel[channel]),
-        .i_t16     (t16_r[channel%APERTURE]),
-        .i_pos_off (ctx_r[DELAY_STAGE].band.pos_off),
-        .i_length  (ctx_r[DELAY_STAGE].band.length),
-        .o_rd_block(o_rd_block[channel]),
-        .i_rd_data (i_rd_data[channel]),
-        .i_coef    (coef_r),
-        .i_weight  (weight_r[WEIGHT_STAGE][channel%APERTURE]),
-        .i_active  (weight_sel[channel] != COL_IDLE),
-        .o_contrib (contrib[channel])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_valid      (valid_r[DELAY_STAGE]),
+        .i_sel        (delay_sel_r[channel]),
+        .i_t64        (t64_r[channel%APERTURE]),
+        .i_pos_lead   (pos_lead_r),
+        .i_length_lead(length_lead_r),
+        .o_rd_block   (o_rd_block[channel]),
+        .i_rd_data    (i_rd_data[channel]),
+        .i_coef       (coef_r),
+        .i_weight     (weight_r[WEIGHT_STAGE-1][channel%APERTURE]),
+        .i_active     (weight_active[channel]),
+        .o_contrib    (contrib[channel])
     );
   end
 
@@ -179,18 +196,18 @@ module cbf_interp_array
   assign o_sel       = sel_r;
 
   // Assertions
-  logic  t16_fits;
-  tsum_t t16_top;
+  logic  t64_fits;
+  tsum_t t64_top;
 
   always_comb begin
-    t16_fits = 1'b1;
-    t16_top  = '0;
+    t64_fits = 1'b1;
+    t64_top  = '0;
     for (int ring = 0; ring < APERTURE; ring++) begin
       for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
         for (int column = 0; column < 2; column++) begin
-          t16_top = tsum[ring][depth][column] >>> (DELAY_FRAC + DELAY_W - 1);
-          if ((t16_top != '0) && (t16_top != '1)) begin
-            t16_fits = 1'b0;
+          t64_top = tsum[ring][depth][column] >>> (TSUM_SHIFT + DELAY_W - 1);
+          if ((t64_top != '0) && (t64_top != '1)) begin
+            t64_fits = 1'b0;
           end
         end
       end
@@ -198,7 +215,7 @@ module cbf_interp_array
   end
 
   delay_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> t16_fits)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> t64_fits)
   else $error("total delay outside %0d bits", DELAY_W);
 
   valid_known :

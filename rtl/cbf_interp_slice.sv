@@ -1,8 +1,9 @@
-// Interpolation slice of one channel. It takes the total delay of every depth for
-// both columns of the pair, keeps the one of its own column and asks the channel
-// buffer for the window holding its depth-0 tap. When the window arrives it picks
-// the four taps of every depth, filters them with the coefficients of their phase
-// and weights the result. The slice is pure datapath and takes every stage each cycle.
+// Interpolation slice of one channel. It keeps the delays of its own column, asks
+// the channel buffer for the window that starts at the depth-0 row n - 3, and while
+// the read is in flight it carries each depth's rise over that row and its phase.
+// Every depth then picks its eight taps and its coefficients (phases above 32 take
+// the stored set 64 - p in reverse order), multiplies each in two halves and sums
+// the products in a tree before the weight is applied, also in two halves.
 
 module cbf_interp_slice
   import cbf_pkg::*;
@@ -13,81 +14,105 @@ module cbf_interp_slice
     // Delays of both columns
     input logic                           i_valid,
     input col_sel_e                       i_sel,
-    input delay_t   [NUM_DEPTHS-1:0][1:0] i_t16,
-    input pos_t                           i_pos_off,
-    input len_t                           i_length,
+    input delay_t   [NUM_DEPTHS-1:0][1:0] i_t64,
+    input pos_t                           i_pos_lead,
+    input len_t                           i_length_lead,
 
     // Window read, CHBUF_RD_LAT cycles from block to data
-    output block_t                                 o_rd_block,
-    input  sample_t [BUF_WINDOW-1:0]               i_rd_data,
-    input  coef_t   [NUM_PHASES-1:0][NUM_TAPS-1:0] i_coef,
+    output block_t                   o_rd_block,
+    input  sample_t [BUF_WINDOW-1:0] i_rd_data,
 
-    // Weighting
+    // Coefficients, with the window data
+    input coef_table_t i_coef,
+
+    // Weighting, a cycle ahead of the filtered samples
     input  apod_t    [NUM_DEPTHS-1:0] i_weight,
     input  logic                      i_active,
     output contrib_t [NUM_DEPTHS-1:0] o_contrib
 );
 
-  // The taps of all depths lie within SPAN positions of the depth-0 tap, because the
-  // delay rises by at most one sample per row.
+  // The taps of every depth lie within SPAN positions of the depth-0 first tap,
+  // because the delay rises by at most one sample per row and never falls.
   localparam int SPAN = NUM_DEPTHS + NUM_TAPS;
-  localparam int LEAD = NUM_TAPS - 1;  // taps before row 0
-  localparam int EXT = LEAD + SPAN;
-  localparam int START_W = $clog2(EXT);
-  localparam int NEAR = 2 ** START_W + NUM_TAPS - 1;
   localparam int OFF_W = $clog2(BUF_BLOCK);
+  localparam int COUNT_W = $clog2(SPAN + 1);
+  localparam int RISE_W = $clog2(NUM_DEPTHS + 1);
   localparam int ROW_CMP_W = TAPROW_W + 2;
-  localparam int HALF_SUM_W = TAPQ_W + 1;
+  localparam int HIGH_W = SAMPLE_W + COEF_W - PROD_SHIFT;
+  localparam int LOW_W = SAMPLE_W;
+  localparam int WEIGHT_SPLIT = APOD_W / 2;
+  localparam int WEIGHT_HIGH_W = INTERP_W + APOD_W - WEIGHT_SPLIT;
+  localparam int WEIGHT_LOW_W = INTERP_W;
+  localparam int CONTRIB_SHIFT = APOD_SHIFT - WEIGHT_SPLIT;
+  localparam int PROD_ROUND = 1 << (PROD_SHIFT - 1);
+  localparam int SUM_ROUND = 1 << (PROD_SHIFT + FSUM_SHIFT - 1);
+  localparam int WEIGHT_ROUND = 1 << (APOD_SHIFT - 1);
 
   if (BUF_BLOCK - 1 + SPAN > BUF_WINDOW) begin : g_span_check
     $error("a window of %0d positions cannot hold a span of %0d", BUF_WINDOW, SPAN);
   end
 
+  if ((COEF_W <= PROD_SHIFT) || (APOD_SHIFT <= WEIGHT_SPLIT)) begin : g_split_check
+    $error("a product half is wider than its rounding shift");
+  end
+
+  if (NUM_TAPS != 8) begin : g_tree_check
+    $error("the tap tree is written for eight taps, not %0d", NUM_TAPS);
+  end
+
   typedef logic signed [TAPROW_W-1:0] tap_row_t;
   typedef logic signed [ROW_CMP_W-1:0] row_cmp_t;
-  typedef logic [START_W-1:0] start_t;
-  typedef logic signed [TAPQ_W-1:0] tap_q_t;
-  typedef logic signed [HALF_SUM_W-1:0] half_sum_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [RISE_W-1:0] rise_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [PROD_W-1:0] low_product_t;
   typedef logic signed [FSUM_W-1:0] filter_sum_t;
-  typedef logic signed [PROD_W-1:0] product_t;
-  typedef logic signed [APROD_W-1:0] weighted_t;
+  typedef logic signed [WEIGHT_HIGH_W-1:0] weight_high_t;
+  typedef logic signed [WEIGHT_LOW_W-1:0] weight_low_t;
+  typedef logic signed [APROD_W-1:0] weight_full_t;
+  typedef logic signed [WEIGHT_HIGH_W:0] weight_sum_t;
 
-  // Window position and tap layout, carried over the buffer read
+  // Window layout, carried over the buffer read
   typedef struct packed {
-    logic [OFF_W-1:0]                    win_off;
-    start_t [NUM_DEPTHS-1:0]             start;
-    logic [NUM_DEPTHS-1:0][NUM_TAPS-1:0] tap_ok;
-    phase_t [NUM_DEPTHS-1:0]             phase;
+    logic [OFF_W-1:0]        win_off;
+    count_t                  lead;     // positions before row 0
+    count_t                  room;     // positions before row L
+    rise_t [NUM_DEPTHS-1:0]  rise;
+    phase_t [NUM_DEPTHS-1:0] phase;
   } window_ctrl_t;
 
-  // Own column, address and phase
-  delay_t       [NUM_DEPTHS-1:0]               delay;
-  tap_row_t     [NUM_DEPTHS-1:0]               row;
-  row_cmp_t     [NUM_DEPTHS-1:0]               rel_full;
-  row_cmp_t     [NUM_DEPTHS-1:0][NUM_TAPS-1:0] tap_row;
-  tap_row_t                                    first_row;
-  pos_t                                        first_pos;
-  window_ctrl_t                                ctrl_nxt;
+  function automatic count_t clamp_count(row_cmp_t value);
+    if (value <= 0) return '0;
+    if (value >= row_cmp_t'(SPAN)) return count_t'(SPAN);
+    return count_t'(value);
+  endfunction
+
+  // Own column, window start and the rows of the depths
+  delay_t       [NUM_DEPTHS-1:0] delay;
+  tap_row_t     [NUM_DEPTHS-1:0] row;
+  row_cmp_t     [NUM_DEPTHS-1:0] rise_full;
+  pos_t                          first_pos;
+  window_ctrl_t                  ctrl_nxt;
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      delay[depth] = i_t16[depth][i_sel==COL_HIGH];
-      row[depth]   = tap_row_t'(delay[depth] >>> DELAY_FRAC);
+      delay[depth] = i_t64[depth][i_sel==COL_HIGH];
+      row[depth] = tap_row_t'(delay[depth] >>> DELAY_FRAC);
+      rise_full[depth] = row_cmp_t'(row[depth]) - row_cmp_t'(row[0]);
     end
 
-    first_row = (row[0] > 0) ? row[0] - tap_row_t'(1) : '0;
-    first_pos = pos_t'(first_row) + i_pos_off;
+    first_pos = pos_t'(row[0]) + i_pos_lead;
 
     ctrl_nxt.win_off = first_pos[OFF_W-1:0];
+    ctrl_nxt.lead    = clamp_count(row_cmp_t'(TAP_LEAD) - row_cmp_t'(row[0]));
+    ctrl_nxt.room    = clamp_count(row_cmp_t'({1'b0, i_length_lead}) - row_cmp_t'(row[0]));
+    ctrl_nxt.rise[0] = '0;
+    for (int depth = 1; depth < NUM_DEPTHS; depth++) begin
+      ctrl_nxt.rise[depth] = rise_t'(row[depth] - row[0]);
+    end
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      rel_full[depth] = row_cmp_t'(row[depth]) - row_cmp_t'(first_row) - row_cmp_t'(1);
-      ctrl_nxt.start[depth] = start_t'(rel_full[depth] + row_cmp_t'(LEAD));
       ctrl_nxt.phase[depth] = delay[depth][PHASE_W-1:0];
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        tap_row[depth][tap] = row_cmp_t'(row[depth]) + row_cmp_t'(tap - 1);
-        ctrl_nxt.tap_ok[depth][tap] = (tap_row[depth][tap] >= 0)
-                                      && (tap_row[depth][tap] < row_cmp_t'(i_length));
-      end
     end
   end
 
@@ -105,69 +130,149 @@ module cbf_interp_slice
 
   assign o_rd_block = rd_block_r;
 
-  // Tap and coefficient selection
-  window_ctrl_t                ctrl;
-  sample_t      [    NEAR-1:0] near;
-  sample_t      [NUM_TAPS-1:0] taps  [NUM_DEPTHS];
-  sample_t                     tap_r [NUM_DEPTHS] [NUM_TAPS];
-  coef_t                       coef_r[NUM_DEPTHS] [NUM_TAPS];
+  // Window positions, zero outside the acquisition
+  window_ctrl_t            ctrl;
+  sample_t      [SPAN-1:0] span;
 
   assign ctrl = ctrl_r[CHBUF_RD_LAT];
 
   always_comb begin
-    near = '0;
-    near[LEAD+:SPAN] = i_rd_data[ctrl.win_off+:SPAN];
-    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      taps[depth] = near[ctrl.start[depth]+:NUM_TAPS];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        tap_r[depth][tap]  <= ctrl.tap_ok[depth][tap] ? taps[depth][tap] : '0;
-        coef_r[depth][tap] <= i_coef[ctrl.phase[depth]][tap];
+    span = i_rd_data[ctrl.win_off+:SPAN];
+    for (int position = 0; position < SPAN; position++) begin
+      if ((count_t'(position) < ctrl.lead) || (count_t'(position) >= ctrl.room)) begin
+        span[position] = '0;
       end
     end
   end
 
-  // Tap products
-  product_t product[NUM_DEPTHS][NUM_TAPS];
-  tap_q_t   tap_q_r[NUM_DEPTHS][NUM_TAPS];
+  // Taps of each depth
+  //
+  // A rise past NUM_DEPTHS cannot happen, so it is taken as NUM_DEPTHS and the tap
+  // mux keeps NUM_DEPTHS + 1 inputs.
+  logic    [NUM_DEPTHS:0] rise_hot[NUM_DEPTHS];
+  sample_t [NUM_TAPS-1:0] tap     [NUM_DEPTHS];
+  sample_t [NUM_TAPS-1:0] tap_r   [NUM_DEPTHS];
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        product[depth][tap] = tap_r[depth][tap] * coef_r[depth][tap]
-                              + product_t'(1 << (PROD_SHIFT - 1));
+      for (int rise = 0; rise < NUM_DEPTHS; rise++) begin
+        rise_hot[depth][rise] = ctrl.rise[depth] == rise_t'(rise);
+      end
+      rise_hot[depth][NUM_DEPTHS] = ctrl.rise[depth] >= rise_t'(NUM_DEPTHS);
+      for (int index = 0; index < NUM_TAPS; index++) begin
+        tap[depth][index] = '0;
+        for (int rise = 0; rise <= NUM_DEPTHS; rise++) begin
+          tap[depth][index] |= span[rise+index] & {SAMPLE_W{rise_hot[depth][rise]}};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tap_r <= tap;
+  end
+
+  // Coefficients of each depth
+  //
+  // They are picked in the same stage as the window positions and registered, so
+  // the broadcast table only drives the AND-OR and the multipliers start from a
+  // flop. The set is decoded one-hot, with phase p and its mirror 64 - p on the
+  // same line.
+  logic  [COEF_SETS-1:0] pick  [NUM_DEPTHS];
+  logic                  mirror[NUM_DEPTHS];
+  coef_t [ NUM_TAPS-1:0] stored[NUM_DEPTHS];
+  coef_t [ NUM_TAPS-1:0] coef  [NUM_DEPTHS];
+  coef_t [ NUM_TAPS-1:0] coef_r[NUM_DEPTHS];
+
+  always_comb begin
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      for (int set = 0; set < COEF_SETS; set++) begin
+        pick[depth][set] = (int'(ctrl.phase[depth]) == set)
+                           || (int'(ctrl.phase[depth]) == NUM_PHASES - set);
+      end
+      mirror[depth] = ctrl.phase[depth] > phase_t'(NUM_PHASES / 2);
+
+      stored[depth] = '0;
+      for (int set = 0; set < COEF_SETS; set++) begin
+        stored[depth] |= i_coef[set] & {(NUM_TAPS * COEF_W) {pick[depth][set]}};
+      end
+      for (int index = 0; index < NUM_TAPS; index++) begin
+        coef[depth][index] = mirror[depth] ? stored[depth][NUM_TAPS-1-index] : stored[depth][index];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    coef_r <= coef;
+  end
+
+  // Partial products
+  //
+  // The coefficient is split at bit 6, so the low half's product takes the whole
+  // rounding shift and q = s * high + ((s * low + 2^5) >>> 6) exactly. Tap 0's low
+  // half also carries the 2^3 rounding of the tap sum, as 2^9 before its shift.
+  high_t        high_product[NUM_DEPTHS][NUM_TAPS];
+  low_product_t low_product [NUM_DEPTHS][NUM_TAPS];
+  high_t        high_r      [NUM_DEPTHS][NUM_TAPS];
+  low_t         low_r       [NUM_DEPTHS][NUM_TAPS];
+
+  always_comb begin
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      for (int index = 0; index < NUM_TAPS; index++) begin
+        high_product[depth][index] = tap_r[depth][index] *
+            $signed(coef_r[depth][index][COEF_W-1:PROD_SHIFT]);
+        low_product[depth][index] =
+            tap_r[depth][index] * $signed({1'b0, coef_r[depth][index][PROD_SHIFT-1:0]}) +
+            low_product_t'((index == 0) ? PROD_ROUND + SUM_ROUND : PROD_ROUND);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        tap_q_r[depth][tap] <= tap_q_t'(product[depth][tap] >>> PROD_SHIFT);
+      for (int index = 0; index < NUM_TAPS; index++) begin
+        high_r[depth][index] <= high_product[depth][index];
+        low_r[depth][index]  <= low_t'(low_product[depth][index] >>> PROD_SHIFT);
       end
     end
   end
 
-  // Filter sum in two adds
-  half_sum_t   half_sum_r[NUM_DEPTHS] [2];
-  filter_sum_t filter_sum[NUM_DEPTHS];
-  interp_t     interp_r  [NUM_DEPTHS];
+  // Tap sum
+  //
+  // High and low halves are summed in trees of their own that meet at the end,
+  // which holds fewer bits in flight than forming each tap's q first.
+  logic signed [  HIGH_W:0] high_pair_r[NUM_DEPTHS] [NUM_TAPS/2];
+  logic signed [HIGH_W+1:0] high_quad_r[NUM_DEPTHS] [NUM_TAPS/4];
+  filter_sum_t              high_all_r [NUM_DEPTHS];
+  logic signed [   LOW_W:0] low_pair_r [NUM_DEPTHS] [NUM_TAPS/2];
+  logic signed [ LOW_W+1:0] low_quad_r [NUM_DEPTHS] [NUM_TAPS/4];
+  logic signed [ LOW_W+2:0] low_all_r  [NUM_DEPTHS];
+  filter_sum_t              filter_sum [NUM_DEPTHS];
+  interp_t                  interp_r   [NUM_DEPTHS];
 
   always_ff @(posedge i_clk) begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      half_sum_r[depth][0] <= half_sum_t'(tap_q_r[depth][0]) + half_sum_t'(tap_q_r[depth][1])
-                              + half_sum_t'(1 << (FSUM_SHIFT - 1));
-      half_sum_r[depth][1] <= half_sum_t'(tap_q_r[depth][2]) + half_sum_t'(tap_q_r[depth][3]);
+      for (int pair = 0; pair < NUM_TAPS / 2; pair++) begin
+        high_pair_r[depth][pair] <= (HIGH_W + 1)'(high_r[depth][2*pair])
+                                    + (HIGH_W + 1)'(high_r[depth][2*pair+1]);
+        low_pair_r[depth][pair] <= (LOW_W + 1)'(low_r[depth][2*pair])
+                                   + (LOW_W + 1)'(low_r[depth][2*pair+1]);
+      end
+      for (int quad = 0; quad < NUM_TAPS / 4; quad++) begin
+        high_quad_r[depth][quad] <= (HIGH_W + 2)'(high_pair_r[depth][2*quad])
+                                    + (HIGH_W + 2)'(high_pair_r[depth][2*quad+1]);
+        low_quad_r[depth][quad] <= (LOW_W + 2)'(low_pair_r[depth][2*quad])
+                                   + (LOW_W + 2)'(low_pair_r[depth][2*quad+1]);
+      end
+      high_all_r[depth] <= filter_sum_t'(high_quad_r[depth][0])
+                           + filter_sum_t'(high_quad_r[depth][1]);
+      low_all_r[depth] <= (LOW_W + 3)'(low_quad_r[depth][0]) + (LOW_W + 3)'(low_quad_r[depth][1]);
     end
   end
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      filter_sum[depth] = filter_sum_t'(half_sum_r[depth][0]) + filter_sum_t'(half_sum_r[depth][1]);
+      filter_sum[depth] = high_all_r[depth] + filter_sum_t'(low_all_r[depth]);
     end
   end
 
@@ -177,45 +282,72 @@ module cbf_interp_slice
     end
   end
 
-  // Apodization; an idle slice weighs zero
-  weighted_t                  weighted  [NUM_DEPTHS];
-  contrib_t  [NUM_DEPTHS-1:0] contrib_r;
+  // Apodization in two halves of the weight
+  apod_t        [NUM_DEPTHS-1:0] weight_r;
+  logic         [           1:0] active_r;
+  weight_high_t                  weight_high  [NUM_DEPTHS];
+  weight_full_t                  weight_low   [NUM_DEPTHS];
+  weight_high_t                  weight_high_r[NUM_DEPTHS];
+  weight_low_t                   weight_low_r [NUM_DEPTHS];
+
+  always_ff @(posedge i_clk) begin
+    weight_r <= i_weight;
+    active_r <= {active_r[0], i_active};
+  end
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      weighted[depth] = interp_r[depth] * $signed({1'b0, i_active ? i_weight[depth] : apod_t'(0)}) +
-          weighted_t'(1 << (APOD_SHIFT - 1));
+      weight_high[depth] = interp_r[depth] *
+          $signed({1'b0, weight_r[depth][APOD_W-1:WEIGHT_SPLIT]});
+      weight_low[depth] = interp_r[depth] * $signed({1'b0, weight_r[depth][WEIGHT_SPLIT-1:0]}) +
+          weight_full_t'(WEIGHT_ROUND);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      contrib_r[depth] <= contrib_t'(weighted[depth] >>> APOD_SHIFT);
+      weight_high_r[depth] <= weight_high[depth];
+      weight_low_r[depth]  <= weight_low_t'(weight_low[depth] >>> WEIGHT_SPLIT);
+    end
+  end
+
+  // Contribution, zero for an idle slice
+  //
+  // The column flag clears the result rather than the weight, which keeps it off
+  // the multiplier's input.
+  weight_sum_t                  weight_sum[NUM_DEPTHS];
+  contrib_t    [NUM_DEPTHS-1:0] contrib_r;
+
+  always_comb begin
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      weight_sum[depth] = weight_sum_t'(weight_high_r[depth]) + weight_sum_t'(weight_low_r[depth]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      contrib_r[depth] <= active_r[1] ? contrib_t'(weight_sum[depth] >>> CONTRIB_SHIFT) : '0;
     end
   end
 
   assign o_contrib = contrib_r;
 
   // Assertions
-  logic     span_ok;
-  row_cmp_t span_pos;
+  logic rise_ok;
 
   always_comb begin
-    span_ok  = 1'b1;
-    span_pos = '0;
+    rise_ok = 1'b1;
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      for (int tap = 0; tap < NUM_TAPS; tap++) begin
-        span_pos = rel_full[depth] + row_cmp_t'(tap);
-        if (ctrl_nxt.tap_ok[depth][tap] && ((span_pos < 0) || (span_pos >= row_cmp_t'(SPAN)))) begin
-          span_ok = 1'b0;
-        end
+      if ((rise_full[depth] < 0) || (rise_full[depth] > row_cmp_t'(NUM_DEPTHS))) begin
+        rise_ok = 1'b0;
       end
     end
   end
 
   taps_in_span :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_valid && (i_sel != COL_IDLE)) |-> span_ok)
-  else $error("taps span more than %0d positions from the depth-0 tap", SPAN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_valid && (i_sel != COL_IDLE)) |-> rise_ok)
+  else $error("a depth's row lies outside 0 to %0d rows past depth 0", NUM_DEPTHS);
 
   sel_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_sel))

@@ -10,7 +10,7 @@ module cbf_cover_interp_slice
     input logic   i_active,
     input delay_t i_delay_first,
     input delay_t i_delay_last,
-    input len_t   i_length
+    input len_t   i_length_lead
 );
 
   localparam int ROW_CMP_W = DELAY_W + 1;
@@ -25,10 +25,11 @@ module cbf_cover_interp_slice
   delay_before_time_zero :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_active && i_delay_first < 0);
 
-  // A serving slice's last-depth delay lies past the acquisition's last row
+  // A serving slice's last-depth delay lies past the acquisition's last row. The
+  // slice sees the length plus the taps' lead.
   delay_past_acquisition :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_active && last_row >= row_cmp_t'({1'b0, i_length}));
+    i_active && last_row + row_cmp_t'(TAP_LEAD) >= row_cmp_t'({1'b0, i_length_lead}));
 
 endmodule
 
@@ -36,9 +37,9 @@ bind cbf_interp_slice cbf_cover_interp_slice u_cover_interp_slice (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_active     (i_valid && i_sel != COL_IDLE),
-    .i_delay_first(i_t16[0][i_sel==COL_HIGH]),
-    .i_delay_last (i_t16[NUM_DEPTHS-1][i_sel==COL_HIGH]),
-    .i_length     (i_length)
+    .i_delay_first(i_t64[0][i_sel==COL_HIGH]),
+    .i_delay_last (i_t64[NUM_DEPTHS-1][i_sel==COL_HIGH]),
+    .i_length_lead(i_length_lead)
 );
 
 `endif

@@ -1,14 +1,35 @@
-// DPI glue of the interpolation array test: the model's delay, filter and weight steps
+// DPI glue of the interpolation array test: the model's delay, coefficient, filter and weight steps
 
 #include <cstdint>
 
 #include "../../model/cbf_model.h"
 
-extern "C" int tb_t16(int base, int rx) { return cbf::t16(base, uint32_t(rx)); }
+namespace {
 
-extern "C" int tb_interp(int s0, int s1, int s2, int s3, int h0, int h1, int h2, int h3) {
-  const int32_t s[4] = {s0, s1, s2, s3};
-  const int16_t h[4] = {int16_t(h0), int16_t(h1), int16_t(h2), int16_t(h3)};
+// The coefficient tables of both banks as the testbench last wrote them
+int16_t coef_table[2][cbf::kCoefSets][cbf::kNumTaps];
+
+}  // namespace
+
+extern "C" void tb_set_coef(int bank, int set, int tap, int value) {
+  coef_table[bank & 1][set][tap] = int16_t(value);
+}
+
+extern "C" int tb_phase_coef(int bank, int phase, int tap) {
+  int16_t h[cbf::kNumTaps];
+  cbf::phase_coefs(coef_table[bank & 1], phase, h);
+  return h[tap];
+}
+
+extern "C" int tb_t64(int base, int rx) { return cbf::t64(base, uint32_t(rx)); }
+
+extern "C" int tb_interp(const int* samples, const int* coefs) {
+  int16_t s[cbf::kNumTaps];
+  int16_t h[cbf::kNumTaps];
+  for (int j = 0; j < cbf::kNumTaps; j++) {
+    s[j] = int16_t(samples[j]);
+    h[j] = int16_t(coefs[j]);
+  }
   return cbf::interp(s, h);
 }
 

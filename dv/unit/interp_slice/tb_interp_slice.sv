@@ -1,10 +1,10 @@
-// Interpolation array test: every slice and depth against the model's delay, filter
-// and apodization, with a channel buffer model of fixed content per segment
+// Interpolation array test: every slice and depth against the model's delay,
+// coefficient, filter and weight steps, with a channel buffer of fixed content per segment
 
 module tb_interp_slice;
   import cbf_pkg::*;
 
-  localparam int LATENCY = 9;
+  localparam int LATENCY = INTERP_LATENCY;
   localparam int RD_LATENCY = 2;
   localparam int BEATS = (NUM_CHANNELS > 16) ? 8_000 : 24_000;
   localparam int SEGMENTS = 12;
@@ -15,27 +15,26 @@ module tb_interp_slice;
   localparam int COEF_MIN = -(1 << (COEF_W - 1));
   localparam int WEIGHT_MAX = (1 << APOD_W) - 1;
   localparam int STEP_MAX = 1 << (RX_FRAC - 1);  // half a sample per row
+  localparam int COEF_RANDOM = 0;
 
-  // Extremes of the chain: four taps of -8192 times -2048, or 8191 times -2048,
-  // weighted by 1023
-  localparam int INTERP_TOP = 65536;
-  localparam int INTERP_BOTTOM = -65528;
-  localparam int CONTRIB_TOP = 130944;
-  localparam int CONTRIB_BOTTOM = -130928;
-
-  import "DPI-C" function int tb_t16(
+  import "DPI-C" function void tb_set_coef(
+    input int bank,
+    input int set,
+    input int tap,
+    input int value
+  );
+  import "DPI-C" function int tb_phase_coef(
+    input int bank,
+    input int phase,
+    input int tap
+  );
+  import "DPI-C" function int tb_t64(
     input int base,
     input int rx
   );
   import "DPI-C" function int tb_interp(
-    input int s0,
-    input int s1,
-    input int s2,
-    input int s3,
-    input int h0,
-    input int h1,
-    input int h2,
-    input int h3
+    input int samples[NUM_TAPS],
+    input int coefs  [NUM_TAPS]
   );
   import "DPI-C" function int tb_contrib(
     input int y,
@@ -48,19 +47,19 @@ module tb_interp_slice;
   always #1 clk = ~clk;
 
   // Device under test
-  logic                                                          in_valid = 1'b0;
-  beat_ctx_t                                                     in_ctx = '0;
-  base_t      [  NUM_DEPTHS-1:0][             1:0]               in_base = '0;
-  dly_entry_t [    APERTURE-1:0][  NUM_DEPTHS-1:0]               in_ring = '0;
-  coef_t      [             1:0][  NUM_PHASES-1:0][NUM_TAPS-1:0] coef = '0;
-  logic                                                          rd_valid;
-  block_t     [NUM_CHANNELS-1:0]                                 rd_block;
-  sample_t    [NUM_CHANNELS-1:0][  BUF_WINDOW-1:0]               rd_data;
-  logic                                                          out_valid;
-  beat_ctx_t                                                     out_ctx;
-  contrib_t   [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0]               out_contrib;
-  col_sel_e   [NUM_CHANNELS-1:0]                                 out_sel;
-  logic                                                          read_done;
+  logic                                             in_valid = 1'b0;
+  beat_ctx_t                                        in_ctx = '0;
+  base_t       [  NUM_DEPTHS-1:0][             1:0] in_base = '0;
+  dly_entry_t  [    APERTURE-1:0][  NUM_DEPTHS-1:0] in_ring = '0;
+  coef_table_t [             1:0]                   coef = '0;
+  logic                                             rd_valid;
+  block_t      [NUM_CHANNELS-1:0]                   rd_block;
+  sample_t     [NUM_CHANNELS-1:0][  BUF_WINDOW-1:0] rd_data;
+  logic                                             out_valid;
+  beat_ctx_t                                        out_ctx;
+  contrib_t    [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] out_contrib;
+  col_sel_e    [NUM_CHANNELS-1:0]                   out_sel;
+  logic                                             read_done;
 
   cbf_interp_array u_dut (
       .i_clk      (clk),
@@ -115,8 +114,16 @@ module tb_interp_slice;
   int                                             read_dones = 0;
   logic                                           last_read_final = 1'b0;
 
-  // Corners that the stimulus must reach
+  // Corners that the stimulus must reach. A filter is live when one of its taps is
+  // read; the chain's extremes are eight taps of -8192 or 8191 times -2048,
+  // weighted by 1023.
   int                                             phase_seen             [NUM_PHASES];
+  int                                             phase_random_live      [NUM_PHASES];
+  int                                             coef_mode = 0;
+  int                                             interp_top;
+  int                                             interp_bottom;
+  int                                             contrib_top;
+  int                                             contrib_bottom;
   int                                             taps_read = 0;
   int                                             taps_before_zero = 0;
   int                                             taps_past_length = 0;
@@ -192,17 +199,18 @@ module tb_interp_slice;
       if (!active[ch]) continue;
       col = (sel[ch] == COL_HIGH) ? 1 : 0;
       for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        int t = tb_t16(int'(in_base[depth][col]), int'(in_ring[ring][depth].rx));
-        int n = t >>> 4;
-        int phase = t & 15;
+        int t = tb_t64(int'(in_base[depth][col]), int'(in_ring[ring][depth].rx));
+        int n = t >>> DELAY_FRAC;
+        int phase = t & (NUM_PHASES - 1);
         int s[NUM_TAPS];
         int h[NUM_TAPS];
         int y;
         int a;
+        bit live = 1'b0;
         rows[depth] = n;
         phase_seen[phase]++;
         for (int tap = 0; tap < NUM_TAPS; tap++) begin
-          int row = n - 1 + tap;
+          int row = n - TAP_LEAD + tap;
           if (row < 0) begin
             s[tap] = 0;
             taps_before_zero++;
@@ -212,19 +220,27 @@ module tb_interp_slice;
           end else begin
             s[tap] = int'(buffer[ch][(row+pos_off)%BUF_DEPTH]);
             taps_read++;
+            live = 1'b1;
           end
-          h[tap] = int'(coef[ctx.band.bank][phase][tap]);
+          h[tap] = tb_phase_coef(int'(ctx.band.bank), phase, tap);
         end
-        y = tb_interp(s[0], s[1], s[2], s[3], h[0], h[1], h[2], h[3]);
+        if (live && coef_mode == COEF_RANDOM) phase_random_live[phase]++;
+        y = tb_interp(s, h);
         a = tb_contrib(y, int'(in_ring[ring][depth].weight));
+        if (y >= (1 << (INTERP_W - 1)) || y < -(1 << (INTERP_W - 1))) begin
+          fail($sformatf("model sample %0d outside %0d bits", y, INTERP_W));
+        end
+        if (a >= (1 << (CONTRIB_W - 1)) || a < -(1 << (CONTRIB_W - 1))) begin
+          fail($sformatf("model contribution %0d outside %0d bits", a, CONTRIB_W));
+        end
         if (y > interp_max) interp_max = y;
         if (y < interp_min) interp_min = y;
         if (a > contrib_max) contrib_max = a;
         if (a < contrib_min) contrib_min = a;
         contrib[depth][ch] = contrib_t'(a);
       end
-      first_row = (rows[0] > 0) ? rows[0] - 1 : 0;
-      first_pos = (first_row + pos_off) % BUF_DEPTH;
+      first_row = rows[0] - TAP_LEAD;
+      first_pos = ((first_row + pos_off) % BUF_DEPTH + BUF_DEPTH) % BUF_DEPTH;
       block[ch] = block_t'(first_pos / BUF_BLOCK);
       if (first_pos / BUF_BLOCK == BUF_BLOCKS - 1) window_wraps++;
       if (rows[NUM_DEPTHS-1] - rows[0] + NUM_TAPS > widest_span) begin
@@ -283,17 +299,34 @@ module tb_interp_slice;
 
   function automatic void fill_segment(int segment);
     int sample_mode = (segment < PLANNED) ? SAMPLE_PLAN[segment] : int'($urandom % 5);
-    int coef_mode = (segment < PLANNED) ? COEF_PLAN[segment] : int'($urandom % 5);
+    coef_mode = (segment < PLANNED) ? COEF_PLAN[segment] : int'($urandom % 5);
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       for (int pos = 0; pos < BUF_DEPTH; pos++)
       buffer[ch][pos] = sample_t'(sample_value(sample_mode));
     end
     for (int bank = 0; bank < 2; bank++) begin
-      for (int phase = 0; phase < NUM_PHASES; phase++) begin
-        for (int tap = 0; tap < NUM_TAPS; tap++)
-        coef[bank][phase][tap] = coef_t'(coef_value(coef_mode));
+      for (int set = 0; set < COEF_SETS; set++) begin
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          coef[bank][set][tap] = coef_t'(coef_value(coef_mode));
+          tb_set_coef(bank, set, tap, int'(coef[bank][set][tap]));
+        end
       end
     end
+  endfunction
+
+  // The chain's extremes, from the model
+  function automatic void find_extremes();
+    int samples[NUM_TAPS];
+    int coefs  [NUM_TAPS];
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      samples[tap] = SAMPLE_MIN;
+      coefs[tap]   = COEF_MIN;
+    end
+    interp_top  = tb_interp(samples, coefs);
+    contrib_top = tb_contrib(interp_top, WEIGHT_MAX);
+    for (int tap = 0; tap < NUM_TAPS; tap++) samples[tap] = SAMPLE_MAX;
+    interp_bottom  = tb_interp(samples, coefs);
+    contrib_bottom = tb_contrib(interp_bottom, WEIGHT_MAX);
   endfunction
 
   function automatic len_t band_length();
@@ -422,7 +455,11 @@ module tb_interp_slice;
     automatic int seed = 1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    for (int phase = 0; phase < NUM_PHASES; phase++) phase_seen[phase] = 0;
+    for (int phase = 0; phase < NUM_PHASES; phase++) begin
+      phase_seen[phase] = 0;
+      phase_random_live[phase] = 0;
+    end
+    find_extremes();
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -452,16 +489,31 @@ module tb_interp_slice;
     // Every corner reached
     for (int phase = 0; phase < NUM_PHASES; phase++) begin
       if (phase_seen[phase] == 0) fail($sformatf("phase %0d never used", phase));
+      if (phase_random_live[phase] == 0) begin
+        fail($sformatf("phase %0d never read a tap under random coefficients", phase));
+      end
     end
     if (taps_before_zero == 0) fail("no tap before row 0");
     if (taps_past_length == 0) fail("no tap past the length");
     if (window_wraps == 0) fail("no window wrapping around the buffer");
     if (widest_span != NUM_DEPTHS + NUM_TAPS) fail($sformatf("widest span %0d", widest_span));
-    if (interp_max != INTERP_TOP || interp_min != INTERP_BOTTOM) begin
-      fail($sformatf("interpolated samples only reached %0d to %0d", interp_min, interp_max));
+    if (interp_max != interp_top || interp_min != interp_bottom) begin
+      fail($sformatf(
+           "interpolated samples reached %0d to %0d of %0d to %0d",
+           interp_min,
+           interp_max,
+           interp_bottom,
+           interp_top
+           ));
     end
-    if (contrib_max != CONTRIB_TOP || contrib_min != CONTRIB_BOTTOM) begin
-      fail($sformatf("contributions only reached %0d to %0d", contrib_min, contrib_max));
+    if (contrib_max != contrib_top || contrib_min != contrib_bottom) begin
+      fail($sformatf(
+           "contributions reached %0d to %0d of %0d to %0d",
+           contrib_min,
+           contrib_max,
+           contrib_bottom,
+           contrib_top
+           ));
     end
     if (read_dones != bands_sent)
       fail($sformatf("%0d read done pulses for %0d bands", read_dones, bands_sent));
@@ -474,6 +526,9 @@ module tb_interp_slice;
         taps_read, taps_before_zero, taps_past_length, window_wraps, widest_span);
     $display("  interpolated %0d to %0d, contributions %0d to %0d", interp_min, interp_max,
              contrib_min, contrib_max);
+    $display("  live filters under random coefficients: phase 0 %0d, 32 %0d, 33 %0d, 63 %0d",
+             phase_random_live[0], phase_random_live[NUM_PHASES/2],
+             phase_random_live[NUM_PHASES/2+1], phase_random_live[NUM_PHASES-1]);
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1);
