@@ -258,6 +258,8 @@ void Block::core_reset() {
 
   capture_state_ = CaptureState::kDisarmed;
   disarm_pending_ = false;
+  arming_waits_ = false;
+  records_in_flight_ = 0;
   epoch_count_ = 0;
   in_acq_ = false;
   current_rows_ = current_limit_ = 0;
@@ -285,7 +287,12 @@ void Block::core_reset() {
 }
 
 void Block::frame_reset() {
-  if (capture_state_ != CaptureState::kDisarmed) {
+  if (arming_waits_) {
+    // Taken as if the reset's last row reached the core before the wait ended
+    arming_waits_ = false;
+    disarm_pending_ = false;
+    capture_state_ = CaptureState::kDisarmed;
+  } else if (capture_state_ != CaptureState::kDisarmed) {
     end_epoch(true);
   } else if (in_acq_) {
     end_acquisition(true);
@@ -302,7 +309,7 @@ bool Block::mapped(uint32_t a) const {
   if (a >= reg::kOffset && a < reg::kOffset + 4u * num_channels_) return true;
   if (a >= reg::kMask && a < reg::kMask + 4u * mask_words) return true;
   if (a >= reg::kEqCoef && a <= reg::kEqCoef + 8) return true;
-  if (a >= reg::kInterpCoef && a < reg::kInterpCoef + 16 * 16) return true;
+  if (a >= reg::kInterpCoef && a < reg::kInterpCoef + 32u * kCoefSets) return true;
   return false;
 }
 
@@ -345,7 +352,7 @@ void Block::write_register(uint32_t a, uint32_t data) {
   }
   if (a >= reg::kInterpCoef) {
     uint32_t i = (a - reg::kInterpCoef) / 4;
-    interp_[i / 4][i % 4] = data & 0xFFF;
+    interp_[i / kNumTaps][i % kNumTaps] = data & 0xFFF;
     return;
   }
   switch (a) {
@@ -417,7 +424,7 @@ uint32_t Block::read_value(uint32_t a, uint32_t* check, bool* is_mapped) const {
   if (a >= reg::kEqCoef && a <= reg::kEqCoef + 8) return eq_[(a - reg::kEqCoef) / 4];
   if (a >= reg::kInterpCoef) {
     uint32_t i = (a - reg::kInterpCoef) / 4;
-    return interp_[i / 4][i % 4];
+    return interp_[i / kNumTaps][i % kNumTaps];
   }
   bool settled = unsettled_ == 0;
   switch (a) {
@@ -433,7 +440,7 @@ uint32_t Block::read_value(uint32_t a, uint32_t* check, bool* is_mapped) const {
       if (capture_state_ == CaptureState::kArmed) v |= reg::kStatusArmed;
       if (capture_state_ == CaptureState::kArming) {
         v |= reg::kStatusArming;
-        *check &= ~(reg::kStatusArmed | reg::kStatusArming);
+        if (!arming_waits_ || records_in_flight_ > 0) *check &= ~(reg::kStatusArmed | reg::kStatusArming);
       }
       if (halted_) v |= reg::kStatusHalted;
       v |= uint32_t(halt_cause_) << 3;
@@ -544,6 +551,16 @@ int Block::acq_length_setting() const {
 void Block::arm() {
   if (capture_state_ == CaptureState::kArming) return;
   if (capture_state_ == CaptureState::kArmed) end_epoch(false);
+  capture_state_ = CaptureState::kArming;
+  if (sets_in_use() >= 2) {
+    arming_waits_ = true;
+  } else {
+    send_arming();
+  }
+}
+
+// The new epoch starts, with the settings in the registers now
+void Block::send_arming() {
   epoch_count_++;
   Epoch& e = epoch_info(epoch_count_);
   for (int c = 0; c < num_channels_; c++) {
@@ -552,16 +569,59 @@ void Block::arm() {
   }
   for (int j = 0; j < 3; j++) e.set.eq[j] = int16_t(sign_extend(eq_[j], 12));
   e.set.length = acq_length_setting();
-  for (int p = 0; p < kNumPhases; p++) {
+  for (int p = 0; p < kCoefSets; p++) {
     for (int j = 0; j < kNumTaps; j++) e.coef[p][j] = int16_t(sign_extend(interp_[p][j], 12));
   }
-  capture_state_ = CaptureState::kArming;
+  e.took_set = true;
 }
 
-void Block::arm_done() { complete_arming(); }
+int Block::sets_in_use() const {
+  int n = 0;
+  for (const auto& [number, e] : epochs_) n += (e.took_set && !e.set_freed) ? 1 : 0;
+  return n;
+}
+
+int Block::capture_length(uint32_t epoch) const {
+  const Epoch* e = find_epoch(epoch);
+  return e && e->took_set ? e->set.length : 0;
+}
+
+// The engine has moved on to a later epoch, and every ensemble served from this one has
+// written its record or failed to
+bool Block::set_done(const Epoch& e) const {
+  if (!e.ended || cursor_epoch_ <= e.number) return false;
+  for (const Ensemble& r : resolved_) {
+    if (r.epoch == e.number && !r.discard) return false;
+  }
+  return true;
+}
+
+bool Block::free_sets() {
+  bool progress = false;
+  for (auto& [number, e] : epochs_) {
+    if (e.took_set && !e.set_freed && set_done(e)) {
+      e.set_freed = true;
+      progress = true;
+    }
+  }
+  if (arming_waits_ && sets_in_use() < 2) {
+    arming_waits_ = false;
+    send_arming();
+    progress = true;
+  }
+  return progress;
+}
+
+void Block::arm_done() {
+  if (arming_waits_) {
+    warn("arming reported done while it waits for a coefficient set");
+    return;
+  }
+  complete_arming();
+}
 
 void Block::complete_arming() {
-  if (capture_state_ != CaptureState::kArming) return;
+  if (capture_state_ != CaptureState::kArming || arming_waits_) return;
   capture_state_ = CaptureState::kArmed;
   if (disarm_pending_) {
     disarm_pending_ = false;
@@ -582,6 +642,7 @@ void Block::end_epoch(bool frame_reset) {
   e.tail_ordinal = consumed_ + remaining;
   capture_state_ = CaptureState::kDisarmed;
   disarm_pending_ = false;
+  arming_waits_ = false;
 }
 
 Block::Epoch& Block::epoch_info(uint32_t number) {
@@ -605,7 +666,7 @@ void Block::frame(bool valid, bool start, const int16_t* data) {
     }
     return;
   }
-  if (start && capture_state_ == CaptureState::kArming) complete_arming();
+  if (start && capture_state_ == CaptureState::kArming && !arming_waits_) complete_arming();
   bool ended = false;
   if (start && capture_state_ == CaptureState::kArmed) {
     if (in_acq_) {
@@ -870,6 +931,7 @@ void Block::advance() {
     bool progress = false;
     while (apply_descriptor()) progress = true;
     while (resolve_step()) progress = true;
+    if (free_sets()) progress = true;
     while (!resolved_.empty()) {
       if (resolved_.front().discard) {
         retire_discard(resolved_.front());

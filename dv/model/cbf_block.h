@@ -71,7 +71,7 @@ constexpr uint32_t kIrqDrop = 1u << 2;
 constexpr uint32_t kIrqDiscard = 1u << 3;
 constexpr uint32_t kIrqError = 1u << 4;
 
-constexpr uint32_t kIdValue = 0xCBF00100u;
+constexpr uint32_t kIdValue = 0xCBF00200u;
 }  // namespace reg
 
 enum Status : uint8_t {
@@ -166,7 +166,10 @@ struct RegisterRead {
 // Events are applied in call order, and the frame and APB sides are taken as one timeline.
 // Predicted registers, memory and records are those the block shows once it has done all it
 // can with the events so far; what depends on timing comes with a zero check mask, an
-// unknown memory byte, or a note. Send no start frame between CTRL.ARM and STATUS.ARMED.
+// unknown memory byte, or a note. Send no start frame between CTRL.ARM and STATUS.ARMED,
+// except while the arming waits for a coefficient set, where frames are ignored once the
+// frame domain has ended the previous epoch (a few frame cycles after the ARM). A frame
+// reset during a wait is taken to cancel the arming.
 class Block {
  public:
   explicit Block(int num_channels = 128);
@@ -188,6 +191,11 @@ class Block {
   // A DISARM written while arming ends the new epoch here, with no start in it.
   void arm_done();
   bool arming() const { return capture_state_ == CaptureState::kArming; }
+  // The arming waits for a coefficient set to be freed; STATUS still shows the old epoch
+  bool arming_waits() const { return arming_waits_; }
+  // Records the block has sent but the model has not retired; while any is in flight, the
+  // end of an arming wait cannot be told from STATUS
+  void set_records_in_flight(int count) { records_in_flight_ = count; }
 
   // Descriptor memory in, images, records and acquisition slots out
   Memory& memory() { return memory_; }
@@ -220,6 +228,10 @@ class Block {
   uint32_t epoch() const { return epoch_count_; }
   bool armed() const { return capture_state_ == CaptureState::kArmed; }
   int num_channels() const { return num_channels_; }
+  // Capture length of an epoch that has taken its set, else 0
+  int capture_length(uint32_t epoch) const;
+  // Epochs whose coefficient set is in use
+  int sets_in_use() const;
   // Fate of an acquisition: 'C' captured, 'R' ring drop, 'F' FIFO drop, 'A' aborted by a
   // frame reset, 'W' write error, '?' not yet known, '-' no such acquisition
   char fate(uint32_t epoch, uint32_t seq) const;
@@ -238,7 +250,9 @@ class Block {
   struct Epoch {
     uint32_t number = 0;
     CaptureSet set{};
-    int16_t coef[16][4]{};
+    int16_t coef[kCoefSets][kNumTaps]{};
+    bool took_set = false;       // settings and coefficients taken at arming
+    bool set_freed = false;
     std::vector<uint64_t> acqs;  // by sequence number
     bool ended = false;
     uint32_t starts = 0;         // T once ended
@@ -281,6 +295,9 @@ class Block {
   void start_acquisition();
   void end_acquisition(bool aborted);
   void complete_arming();
+  void send_arming();
+  bool free_sets();
+  bool set_done(const Epoch& e) const;
 
   // Engine
   void advance();
@@ -332,7 +349,7 @@ class Block {
   uint32_t offset_[128]{};
   uint32_t mask_[4]{};
   uint32_t eq_[3]{};
-  uint32_t interp_[16][4]{};
+  uint32_t interp_[kCoefSets][kNumTaps]{};
   uint32_t cnt_captured_ = 0, cnt_drop_ring_ = 0, cnt_drop_fifo_ = 0, cnt_write_err_ = 0;
   uint32_t cnt_discarded_ = 0, cnt_ignored_ = 0, cnt_capture_sat_ = 0, cnt_out_sat_ = 0;
   uint32_t cnt_ensembles_ = 0, cnt_aborted_ = 0, perf_angles_ = 0;
@@ -342,6 +359,8 @@ class Block {
   // Frame domain
   CaptureState capture_state_ = CaptureState::kDisarmed;
   bool disarm_pending_ = false;
+  bool arming_waits_ = false;
+  int records_in_flight_ = 0;
   uint32_t epoch_count_ = 0;
   bool in_acq_ = false;
   uint64_t current_acq_ = 0;

@@ -35,17 +35,19 @@ int32_t column_sum_table(const EnsembleParams& p, const Derived& d, int angle, c
     uint32_t w = t.w[off + kHalfAperture];
     // contrib(y, 0) is 0 for every y
     if (w == 0) continue;
-    int32_t total = t16(base, t.rx[std::abs(off)]);
-    int64_t n = asr(total, 4);
-    int phase = total & 15;
-    int32_t s[4];
-    if (n >= 1 && n + 2 < rows) {
-      const int16_t* column = acq.samples.data() + size_t(n - 1) * acq.num_channels + e;
-      for (int j = 0; j < 4; j++) s[j] = column[size_t(j) * acq.num_channels];
+    int32_t total = t64(base, t.rx[std::abs(off)]);
+    int64_t n = asr(total, 6);
+    int16_t h[kNumTaps];
+    phase_coefs(p.coef, total & (kNumPhases - 1), h);
+    int64_t first = n - kTapLead;
+    int16_t s[kNumTaps];
+    if (first >= 0 && first + kNumTaps <= rows) {
+      const int16_t* column = acq.samples.data() + size_t(first) * acq.num_channels + e;
+      for (int j = 0; j < kNumTaps; j++) s[j] = column[size_t(j) * acq.num_channels];
     } else {
-      for (int j = 0; j < 4; j++) s[j] = tap_sample(acq, e, n - 1 + j);
+      for (int j = 0; j < kNumTaps; j++) s[j] = tap_sample(acq, e, first + j);
     }
-    sum += contrib(interp(s, p.coef[phase]), w);
+    sum += contrib(interp(s, h), w);
   }
   return int32_t(sum);
 }
@@ -123,13 +125,20 @@ uint32_t weight(const EnsembleParams& p, const Derived& d, int off, int r) {
   return p.window[window_index(off, m)] & 0x3FF;
 }
 
-int32_t base8(int32_t tx8, int32_t t0) { return tx8 - t0 + 8; }
+int32_t base8(int32_t tx8, int32_t t0) { return tx8 - t0 + 2; }
 
-int32_t t16(int32_t base, uint32_t rx8) { return int32_t(asr(int64_t(base) + rx8, 4)); }
+int32_t t64(int32_t base, uint32_t rx) { return int32_t(asr(int64_t(base) + rx, 2)); }
 
-int32_t interp(const int32_t s[4], const int16_t h[4]) {
+void phase_coefs(const int16_t table[kCoefSets][kNumTaps], int phase, int16_t h[kNumTaps]) {
+  phase &= kNumPhases - 1;
+  for (int j = 0; j < kNumTaps; j++) {
+    h[j] = phase < kCoefSets ? table[phase][j] : table[kNumPhases - phase][kNumTaps - 1 - j];
+  }
+}
+
+int32_t interp(const int16_t s[kNumTaps], const int16_t h[kNumTaps]) {
   int64_t sum = 0;
-  for (int j = 0; j < 4; j++) sum += asr(int64_t(s[j]) * h[j] + (1 << 5), 6);
+  for (int j = 0; j < kNumTaps; j++) sum += asr(int64_t(s[j]) * h[j] + (1 << 5), 6);
   return int32_t(asr(sum + (1 << 3), 4));
 }
 
@@ -226,8 +235,8 @@ int tx_rows(const EnsembleParams& p, const Derived& d, int num_channels) {
 bool band_span_ok(const EnsembleParams& p, int num_channels) {
   Derived d = derive(p, num_channels);
   int64_t rows = tx_rows(p, d, num_channels);
-  if (rows + 12 > 512) return false;
-  return int64_t(p.k & 0xFFFF) <= (500 - rows) * int64_t(p.fnum & 0xFF) * 32;
+  if (rows + 16 > 512) return false;
+  return int64_t(p.k & 0xFFFF) <= (496 - rows) * int64_t(p.fnum & 0xFF) * 32;
 }
 
 }  // namespace cbf

@@ -10,8 +10,10 @@ constexpr int kMaxChannels = 128;
 constexpr int kMaxAngles = 32;
 constexpr int kHalfAperture = 32;
 constexpr int kWindowTaps = 64;
-constexpr int kNumPhases = 16;
-constexpr int kNumTaps = 4;
+constexpr int kNumPhases = 64;
+constexpr int kCoefSets = kNumPhases / 2 + 1;
+constexpr int kNumTaps = 8;
+constexpr int kTapLead = kNumTaps / 2 - 1;
 constexpr int kMaxSamples = 4096;
 
 struct EnsembleParams {
@@ -23,7 +25,7 @@ struct EnsembleParams {
   int first_row, row_count, out_shift;
   uint64_t image_base;
   uint16_t window[64];
-  int16_t coef[16][4];
+  int16_t coef[kCoefSets][kNumTaps];
 };
 
 struct Derived {
@@ -54,8 +56,9 @@ int half_width(const Derived& d, int r);
 int window_index(int d, int M);
 uint32_t weight(const EnsembleParams& p, const Derived& d, int off, int r);
 int32_t base8(int32_t tx8, int32_t t0);
-int32_t t16(int32_t base, uint32_t rx8);
-int32_t interp(const int32_t s[4], const int16_t h[4]);
+int32_t t64(int32_t base, uint32_t rx);
+void phase_coefs(const int16_t table[kCoefSets][kNumTaps], int phase, int16_t h[kNumTaps]);
+int32_t interp(const int16_t s[kNumTaps], const int16_t h[kNumTaps]);
 int32_t contrib(int32_t y, uint32_t w);
 int16_t out_pixel(int64_t P, int shift, bool* saturated);
 

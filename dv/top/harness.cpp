@@ -1,5 +1,4 @@
-// Top-level harness: transactors, checker and the simulator entry points. Each test
-// folder includes this file once and defines kTestName and test_main().
+// Top-level harness: transactors, checker and the simulator entry points
 
 #include "harness.h"
 
@@ -8,6 +7,7 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
+#include <cstdlib>
 #include <cstring>
 #include <fstream>
 #include <sstream>
@@ -177,14 +177,9 @@ uint32_t Harness::apb_done_read(uint32_t addr, uint32_t data, bool slverr, bool 
 
 void Harness::apb_done_write(uint32_t addr, uint32_t data, uint32_t strobe, bool slverr) {
   if (!model_registers_) return;
-  uint32_t epoch = model_.epoch();
   bool expected = model_.apb_write(addr, data, uint8_t(strobe));
   model_warnings("register write");
   if (slverr != expected) log_.error("write 0x%03x: PSLVERR %d, expected %d", addr, int(slverr), int(expected));
-  if (model_.epoch() != epoch) {
-    uint32_t length = model_.apb_read(cbf::reg::kAcqLength).data;
-    arm_length_[model_.epoch()] = (length == 0 || length > 4096) ? 4096 : length;
-  }
 }
 
 Setup Harness::standard_setup() {
@@ -230,8 +225,14 @@ void Harness::configure(const Setup& s) {
   }
   for (int w = 0; w < (num_channels_ + 31) / 32; w++) write(kMask + 4 * uint32_t(w), s.mask[w]);
   for (int j = 0; j < 3; j++) write(kEqCoef + 4 * uint32_t(j), uint32_t(s.eq[j]) & 0xFFF);
-  for (int p = 0; p < 16; p++) {
-    for (int j = 0; j < 4; j++) write(kInterpCoef + 16 * uint32_t(p) + 4 * uint32_t(j), uint32_t(s.interp[p][j]) & 0xFFF);
+  write_coefficients(s.coef);
+}
+
+void Harness::write_coefficients(const int16_t coef[cbf::kCoefSets][cbf::kNumTaps]) {
+  for (int p = 0; p < cbf::kCoefSets; p++) {
+    for (int j = 0; j < cbf::kNumTaps; j++) {
+      write(cbf::reg::kInterpCoef + 32 * uint32_t(p) + 4 * uint32_t(j), uint32_t(coef[p][j]) & 0xFFF);
+    }
   }
 }
 
@@ -245,9 +246,10 @@ void Harness::arm_begin(bool enable) {
   write(cbf::reg::kCtrl, (enable ? cbf::reg::kCtrlEnable : 0) | cbf::reg::kCtrlArm);
 }
 
-// Arming is complete once STATUS shows ARMED without ARMING in the new epoch
+// Arming is complete once STATUS shows ARMED without ARMING in the new epoch. An arming
+// that waits for a coefficient set has not yet numbered its epoch.
 void Harness::arm_finish() {
-  uint32_t epoch = model_.epoch() & 0xFF;
+  uint32_t epoch = (model_.epoch() + (model_.arming_waits() ? 1 : 0)) & 0xFF;
   const uint32_t bits = cbf::reg::kStatusArmed | cbf::reg::kStatusArming;
   for (int tries = 0;; tries++) {
     uint32_t status = read(cbf::reg::kStatus, false);
@@ -255,6 +257,15 @@ void Harness::arm_finish() {
     if ((status & bits) == cbf::reg::kStatusArmed && ((status >> 8) & 0xFF) == epoch) break;
     if (tries > 2000) throw TestAbort{"STATUS.ARMED after CTRL.ARM"};
     wait_cycles(16);
+  }
+
+  // An arming that waited for a coefficient set can finish before the write response of
+  // the record that freed the set, and the model learns of that record only then
+  if (model_.arming_waits()) {
+    if (records_in_flight_ == 0) {
+      log_.error("STATUS.ARMED in epoch %u while the older epoch still holds its coefficient set", epoch);
+    }
+    wait_until("record that frees a coefficient set", 100000, [this] { return !model_.arming_waits(); });
   }
   model_.arm_done();
   read(cbf::reg::kStatus);
@@ -340,8 +351,8 @@ std::vector<uint32_t> Harness::register_list() const {
   for (int c = 0; c <= num_channels_ && c < 128; c++) list.push_back(cbf::reg::kOffset + 4 * uint32_t(c));
   list.push_back(0x2FC);
   for (uint32_t a = cbf::reg::kMask; a <= 0x31C; a += 4) list.push_back(a);
-  for (uint32_t a = cbf::reg::kInterpCoef; a < 0x500; a += 4) list.push_back(a);
-  for (uint32_t a : {0x500u, 0x800u, 0xFFCu}) list.push_back(a);
+  for (uint32_t a = cbf::reg::kInterpCoef; a <= 0x820; a += 4) list.push_back(a);
+  list.push_back(0xFFC);
   return list;
 }
 
@@ -412,11 +423,11 @@ void Harness::core_reset(int cycles, bool start_after) {
   image_bursts_.clear();
   slot_writes_.clear();
   acq_rows_.clear();
-  arm_length_.clear();
   track_in_acq_ = false;
   track_epoch_ = 0;
   track_seq_ = 0;
   record_beats_.clear();
+  records_in_flight_ = 0;
   hold_posts_ = false;
   held_posts_.clear();
   // The fiber resumes at now_ + cycles and releases the reset for the edge after
@@ -634,8 +645,8 @@ void Harness::track_frame(bool valid, bool start) {
     track_in_acq_ = false;
     return;
   }
-  auto it = arm_length_.find(epoch);
-  int length = it == arm_length_.end() ? 4096 : int(it->second);
+  int length = model_.capture_length(epoch);
+  if (length == 0) log_.error("harness: epoch %u armed without capture settings in the model", epoch);
   if (start) {
     track_key_ = {epoch, track_seq_++};
     acq_rows_[track_key_] = 1;
@@ -666,6 +677,7 @@ void Harness::notify(const char* kind, AxiPort& port, const Burst& b, uint64_t a
 
 void Harness::aw_accepted(AxiPort& port, const Burst& b) {
   notify("aw", port, b, b.addr);
+  if (&port == &img_ && in_cpl_ring(b.addr)) model_.set_records_in_flight(++records_in_flight_);
   if (!address_checks_) return;
   if (&port == &img_) {
     if (const ImageRegion* r = region_of(b.addr)) image_bursts_[r->desc_index]++;
@@ -715,6 +727,7 @@ void Harness::b_done(AxiPort& port, const Burst& b) {
     }
     return;
   }
+  if (in_cpl_ring(b.addr) && records_in_flight_ > 0) model_.set_records_in_flight(--records_in_flight_);
   if (!address_checks_) return;
   if (!in_cpl_ring(b.addr)) {
     if (const ImageRegion* r = region_of(b.addr)) {
@@ -932,8 +945,9 @@ void Harness::summary() {
   std::printf(
       "%s: %s (%s, seed %llu): %zu records, %llu pixels, %llu slot bytes, %llu register reads checked, "
       "%llu cycles, %llu errors\n",
-      kTestName, log_.errors() == 0 ? "PASS" : "FAIL", small() ? "small" : "full", ull(seed_), records_.size(),
-      ull(pixels_checked_), ull(slot_bytes_checked_), ull(register_reads_checked_), ull(now_), ull(log_.errors()));
+      test_name().c_str(), log_.errors() == 0 ? "PASS" : "FAIL", small() ? "small" : "full", ull(seed_),
+      records_.size(), ull(pixels_checked_), ull(slot_bytes_checked_), ull(register_reads_checked_), ull(now_),
+      ull(log_.errors()));
   std::fflush(stdout);
 }
 
@@ -976,26 +990,36 @@ void hann_window(cbf::EnsembleParams& p) {
   }
 }
 
+// One comment line, the stored phases H[0] to H[32] of eight taps each, then c0 c1 c2
 bool load_coefficients(const std::string& path, Setup* s) {
   std::ifstream in(path);
   if (!in) return false;
   std::vector<std::vector<int>> rows;
   std::string line;
   while (std::getline(in, line)) {
-    if (line.empty() || line[0] == '#') continue;
+    line = line.substr(0, line.find('#'));
     std::istringstream fields(line);
     std::vector<int> v;
     int x;
     while (fields >> x) v.push_back(x);
+    if (!fields.eof()) return false;
     if (!v.empty()) rows.push_back(v);
   }
-  if (rows.size() != 17) return false;
-  for (int p = 0; p < 16; p++) {
-    if (rows[size_t(p)].size() != 4) return false;
-    for (int j = 0; j < 4; j++) s->interp[p][j] = int16_t(rows[size_t(p)][size_t(j)]);
+  if (rows.size() != size_t(cbf::kCoefSets) + 1) return false;
+  for (int p = 0; p < cbf::kCoefSets; p++) {
+    if (rows[size_t(p)].size() != size_t(cbf::kNumTaps)) return false;
+    for (int j = 0; j < cbf::kNumTaps; j++) {
+      int v = rows[size_t(p)][size_t(j)];
+      if (v < -2048 || v > 2047) return false;
+      s->coef[p][j] = int16_t(v);
+    }
   }
-  if (rows[16].size() != 3) return false;
-  for (int j = 0; j < 3; j++) s->eq[j] = int16_t(rows[16][size_t(j)]);
+  const std::vector<int>& eq = rows.back();
+  if (eq.size() != 3) return false;
+  for (int j = 0; j < 3; j++) {
+    if (eq[size_t(j)] < -2048 || eq[size_t(j)] > 2047) return false;
+    s->eq[j] = int16_t(eq[size_t(j)]);
+  }
   return true;
 }
 
@@ -1007,6 +1031,23 @@ namespace {
 
 std::unique_ptr<top::Harness> harness;
 std::string coefficient_path;
+std::string selected_test;
+
+std::map<std::string, top::TestBody>& registry() {
+  static std::map<std::string, top::TestBody> tests;
+  return tests;
+}
+
+// DPI gives C no access to plusargs, and the gate-level run builds this file without
+// Verilator's headers, so +test=NAME is read from the process's own arguments.
+std::string test_plusarg() {
+  std::ifstream in("/proc/self/cmdline");
+  std::string arg;
+  while (std::getline(in, arg, '\0')) {
+    if (arg.rfind("+test=", 0) == 0) return arg.substr(6);
+  }
+  return "";
+}
 
 void unpack_port(const int* ctl, const svBitVecVal* wdata, const svBitVecVal* wstrb, top::AxiOut* o) {
   o->awvalid = ctl[0] != 0;
@@ -1053,12 +1094,28 @@ void pack_port(const top::AxiIn& d, int* ctl, svBitVecVal* rdata) {
 
 namespace top {
 const std::string& coefficient_file() { return coefficient_path; }
+const std::string& test_name() { return selected_test; }
+TestRegistration::TestRegistration(const char* name, TestBody body) { registry()[name] = body; }
 }  // namespace top
 
 extern "C" void top_init(int num_channels, int num_depths, int seed, const char* coef_path) {
   coefficient_path = coef_path ? coef_path : "";
+
+  // Test named by +test, or the only one linked in
+  const auto& tests = registry();
+  selected_test = test_plusarg();
+  if (selected_test.empty() && tests.size() == 1) selected_test = tests.begin()->first;
+  auto test = tests.find(selected_test);
+  if (test == tests.end()) {
+    std::string names;
+    for (const auto& entry : tests) names += " " + entry.first;
+    std::fprintf(stderr, "tb_top: no test \"%s\"; give +test=NAME, one of:%s\n", selected_test.c_str(),
+                 names.c_str());
+    std::exit(1);
+  }
+
   harness = std::make_unique<top::Harness>(num_channels, num_depths, uint64_t(seed));
-  harness->start([](top::Harness& h) { top::test_main(h); });
+  harness->start(test->second);
 }
 
 extern "C" int top_core(const int* apb_out, const int* rf_ctl, const svBitVecVal* rf_wdata,

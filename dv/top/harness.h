@@ -28,7 +28,7 @@ struct Setup {
   uint32_t cpl_size = 8;
   uint32_t acq_length = 256;
   uint32_t irq_enable = 0x1F;
-  int16_t interp[16][4]{};
+  int16_t coef[cbf::kCoefSets][cbf::kNumTaps]{};
   int16_t eq[3] = {1024, 0, 0};
   std::vector<int16_t> offset;  // per channel, empty for all zero
   uint32_t mask[4]{};
@@ -70,6 +70,7 @@ class Harness : public AxiPort::Hooks {
   Setup standard_setup();
   void backpressure(int level);
   void configure(const Setup& s);
+  void write_coefficients(const int16_t coef[cbf::kCoefSets][cbf::kNumTaps]);
   void arm(bool enable = true);
   void arm_begin(bool enable = true);
   void arm_finish();
@@ -231,14 +232,14 @@ class Harness : public AxiPort::Hooks {
   bool hold_posts_ = false;
   std::vector<std::pair<uint32_t, uint32_t>> held_posts_;
   std::map<uint64_t, std::vector<uint8_t>> record_beats_;  // completion entry -> bytes as written
+  int records_in_flight_ = 0;  // record bursts between AW and B
 
   // Start frame planned for the first frame-clock cycle after a core reset
   bool start_on_release_ = false;
   uint64_t release_edge_ = 0;
   uint64_t start_frame_cycle_ = 0;
 
-  // Acquisition lengths as the frame side saw them, for the slot compare
-  std::map<uint32_t, uint32_t> arm_length_;  // epoch -> length in effect
+  // Acquisition rows as the frame side saw them, for the slot compare
   std::map<std::pair<uint32_t, uint32_t>, int> acq_rows_;
   bool track_in_acq_ = false;
   std::pair<uint32_t, uint32_t> track_key_{0, 0};
@@ -250,9 +251,14 @@ class Harness : public AxiPort::Hooks {
   uint64_t slot_bytes_checked_ = 0;
 };
 
-// Each top-level test defines these
-extern const char* const kTestName;
-void test_main(Harness& h);
+// Test bodies by name, one chosen per run with +test=NAME. Every test file declares
+// its test_main in an inline namespace named after the test, so that all the bodies
+// link into one testbench.
+using TestBody = void (*)(Harness& h);
+struct TestRegistration {
+  TestRegistration(const char* name, TestBody body);
+};
+const std::string& test_name();
 
 // Interpolation and equalizer file named on the command line
 const std::string& coefficient_file();

@@ -44,7 +44,13 @@ struct Rig {
     write(reg::kCplBaseLow, uint32_t(kCplBase));
     write(reg::kCplSize, records);
     write(reg::kAcqBaseLow, uint32_t(kAcqBase));
-    for (int p = 0; p < 16; p++) write(reg::kInterpCoef + 16 * p + 4, 1024);
+    single_tap(kTapLead);
+  }
+  // Every stored phase reads tap j alone
+  void single_tap(int tap) {
+    for (int p = 0; p < kCoefSets; p++) {
+      for (int j = 0; j < kNumTaps; j++) write(reg::kInterpCoef + 32 * p + 4 * j, j == tap ? 1024 : 0);
+    }
   }
   void write(uint32_t addr, uint32_t data) { CHECK(!b.apb_write(addr, data)); }
   // Reads a register the model fully predicts (STATUS.BUSY never is)
@@ -93,17 +99,17 @@ int16_t image_pixel(const Block& b, const RecordResult& r, int row, int col) {
 
 void test_registers() {
   Block b(128);
-  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00100u);
+  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00200u);
   CHECK_EQ(b.apb_read(reg::kParam).data, 0x20400880u);
   CHECK_EQ(b.apb_read(reg::kAcqLength).data, 2560);
   CHECK_EQ(b.apb_read(reg::kEqCoef).data, 1024);
   CHECK_EQ(b.apb_read(reg::kEqCoef + 4).data, 0);
   CHECK_EQ(b.apb_read(reg::kStatus).data, 0);
   CHECK_EQ(b.apb_read(reg::kCtrl).data, 0);
-  CHECK_EQ(b.apb_read(0x001).data, 0xCBF00100u);
+  CHECK_EQ(b.apb_read(0x001).data, 0xCBF00200u);
 
   // unmapped: error and zero, also for writes
-  for (uint32_t a : {0x01Cu, 0x03Cu, 0x054u, 0x088u, 0x0A8u, 0x0FCu, 0x31Cu, 0x500u, 0xFFCu}) {
+  for (uint32_t a : {0x01Cu, 0x03Cu, 0x054u, 0x088u, 0x0A8u, 0x0FCu, 0x31Cu, 0x820u, 0xFFCu}) {
     RegisterRead r = b.apb_read(a);
     CHECK(r.slverr);
     CHECK_EQ(r.data, 0);
@@ -112,10 +118,12 @@ void test_registers() {
   CHECK(!b.apb_read(0x2FC).slverr);
   CHECK(!b.apb_read(0x30C).slverr);
   CHECK(!b.apb_read(0x4FC).slverr);
+  CHECK(!b.apb_read(0x500).slverr);
+  CHECK(!b.apb_read(0x81C).slverr);
 
   // read-only writes are ignored without error
   CHECK(!b.apb_write(reg::kId, 0));
-  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00100u);
+  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00200u);
   CHECK(!b.apb_write(reg::kCntIgnoredFrames, 5));
   CHECK_EQ(b.apb_read(reg::kCntIgnoredFrames).data, 0);
 
@@ -132,8 +140,14 @@ void test_registers() {
   CHECK_EQ(b.apb_read(reg::kDescBaseHigh).data, 0xFF);
   b.apb_write(reg::kOffset + 4 * 127, 0xFFFFFFFF);
   CHECK_EQ(b.apb_read(reg::kOffset + 4 * 127).data, 0x3FFF);
-  b.apb_write(reg::kInterpCoef + 0xFC, 0xFFFFFFFF);
-  CHECK_EQ(b.apb_read(reg::kInterpCoef + 0xFC).data, 0xFFF);
+  b.apb_write(reg::kInterpCoef + 0x41C, 0xFFFFFFFF);
+  CHECK_EQ(b.apb_read(reg::kInterpCoef + 0x41C).data, 0xFFF);
+
+  // INTERP_COEF[p][j] at 32 p + 4 j: [1][0] and [0][7] are neighbours
+  b.apb_write(reg::kInterpCoef + 28, 0x123);
+  b.apb_write(reg::kInterpCoef + 32, 0x456);
+  CHECK_EQ(b.apb_read(reg::kInterpCoef + 28).data, 0x123);
+  CHECK_EQ(b.apb_read(reg::kInterpCoef + 32).data, 0x456);
   b.apb_write(reg::kAcqLength, 0xFFFFFFFF);
   CHECK_EQ(b.apb_read(reg::kAcqLength).data, 0x1FFF);
   b.apb_write(reg::kIrqEnable, 0xFFFFFFFF);
@@ -318,10 +332,10 @@ void test_flat_ensemble() {
   rig.write(reg::kIrqStatus, reg::kIrqRecord);
   CHECK(!b.irq());
 
-  // interpolation coefficients come from the epoch: tap 0 only in the next epoch
-  for (int ph = 0; ph < 16; ph++) {
-    rig.write(reg::kInterpCoef + 16 * ph, 512);
-    rig.write(reg::kInterpCoef + 16 * ph + 4, 0);
+  // interpolation coefficients come from the epoch: row n - 1 at 0.5 only in the next epoch
+  for (int ph = 0; ph < kCoefSets; ph++) {
+    rig.write(reg::kInterpCoef + 32 * ph + 8, 512);
+    rig.write(reg::kInterpCoef + 32 * ph + 12, 0);
   }
   rig.queue(plain(1, 1));
   rig.acquisition(16);
@@ -333,7 +347,168 @@ void test_flat_ensemble() {
   CHECK_EQ(b.records().size(), 3);
   CHECK_EQ(rig.record(2).record.epoch, 2);
   CHECK_EQ(image_pixel(b, rig.record(2), 4, 5), 150);  // three elements at 0.5
-  CHECK_EQ(image_pixel(b, rig.record(2), 0, 5), 0);    // row 0 reads row -1 through tap 0
+  CHECK_EQ(image_pixel(b, rig.record(2), 0, 5), 0);    // row 0 reads row -1 through tap 2
+}
+
+// Ramp data, 10 (n + 1) in row n. At r = 2 only the element under the column adds, and
+// t64 = 128 exactly, so a pixel of two angles is twice the row that the filter picks.
+int16_t ramp(int n, int) { return int16_t(10 * (n + 1)); }
+
+// Two sets: epoch 1 waits with the engine off, epoch 2 takes the second set, and the
+// third arming waits until the engine has drained epoch 1
+void test_arming_wait() {
+  Rig rig;
+  Block& b = rig.b;
+  rig.write(reg::kAcqLength, 16);
+  rig.write(reg::kCtrl, reg::kCtrlArm);
+  b.arm_done();
+  CHECK_EQ(b.sets_in_use(), 1);
+  rig.queue(plain(2, 0));
+  rig.queue(plain(2, 1));
+  for (int i = 0; i < 4; i++) rig.acquisition(16, ramp);
+  CHECK_EQ(b.records().size(), 0);
+
+  // second epoch: row n - 1, armed at once
+  rig.single_tap(kTapLead - 1);
+  rig.write(reg::kCtrl, reg::kCtrlArm);
+  CHECK(b.arming());
+  CHECK(!b.arming_waits());
+  CHECK_EQ(b.sets_in_use(), 2);
+  b.arm_done();
+  rig.queue(plain(2, 2));
+  for (int i = 0; i < 2; i++) rig.acquisition(16, ramp);
+
+  // third epoch, row n + 2 and 12 rows: both sets in use, so the arming waits in epoch 2
+  // and an ARM meanwhile is ignored
+  rig.single_tap(kTapLead + 2);
+  rig.write(reg::kAcqLength, 12);
+  rig.write(reg::kCtrl, reg::kCtrlArm);
+  CHECK(b.arming_waits());
+  CHECK_EQ(rig.read(reg::kStatus) & 0xFF07u, 0x0202u);
+  rig.write(reg::kCtrl, reg::kCtrlArm);
+  CHECK_EQ(b.epoch(), 2);
+  b.arm_done();
+  CHECK(b.arming_waits());
+  CHECK_EQ(b.take_warnings().size(), 1);
+
+  // starts during the wait are ignored, and no slot moves
+  uint32_t ignored = rig.read(reg::kCntIgnoredFrames);
+  for (int i = 0; i < 2; i++) rig.acquisition(16, ramp);
+  CHECK_EQ(rig.read(reg::kCntIgnoredFrames), ignored + 32);
+  CHECK_EQ(b.fate(3, 0), '-');
+  CHECK_EQ(rig.read(reg::kCntCaptured), 6);
+
+  // the engine drains epoch 1, which frees its set for epoch 3
+  rig.write(reg::kCtrl, reg::kCtrlEnable);
+  CHECK_EQ(b.records().size(), 3);
+  CHECK(!b.arming_waits());
+  CHECK(b.arming());
+  CHECK_EQ(b.epoch(), 3);
+  CHECK_EQ(b.apb_read(reg::kStatus).check_mask & 3u, 0);
+  CHECK_EQ(b.sets_in_use(), 1);
+  CHECK_EQ(b.capture_length(3), 12);
+  b.arm_done();
+  rig.queue(plain(2, 3));
+  for (int i = 0; i < 2; i++) rig.acquisition(16, ramp);
+  CHECK_EQ(b.records().size(), 4);
+
+  // rows 2 (epoch 1), 1 (epoch 2) and 4 (epoch 3), twice each
+  const int want[4] = {60, 60, 40, 100};
+  const int epoch[4] = {1, 1, 2, 3};
+  for (int i = 0; i < 4; i++) {
+    CHECK_EQ(rig.record(i).record.status, kStatusOk);
+    CHECK_EQ(rig.record(i).record.epoch, epoch[i]);
+    CHECK_EQ(image_pixel(b, rig.record(i), 2, 7), want[i]);
+  }
+  CHECK_EQ(rig.record(3).record.first_seq, 0);
+  CHECK_EQ(b.slot_of(3, 0), 6);
+  CHECK(b.memory().known(kAcqBase + 6 * (1u << 20) + 11 * 256));
+  CHECK(!b.memory().known(kAcqBase + 6 * (1u << 20) + 12 * 256));
+  CHECK_EQ(rig.read(reg::kCntIgnoredFrames), ignored + 32 + 8);
+  CHECK_EQ(rig.read(reg::kCntDiscarded), 0);
+}
+
+// Observed mode: the set frees only when the older epoch's last record is retired, and
+// while a record is in flight STATUS cannot tell
+void test_arming_wait_observed() {
+  Rig rig;
+  Block& b = rig.b;
+  b.set_auto_retire(false);
+  rig.write(reg::kAcqLength, 1);
+  rig.arm();
+  rig.queue(plain(2, 0));
+  rig.queue(plain(2, 1));
+  rig.acquisitions(4);
+  rig.arm();
+  rig.queue(plain(1, 2));
+  rig.acquisitions(1);
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  CHECK(b.arming_waits());
+  CHECK_EQ(b.apb_read(reg::kStatus).check_mask & 3u, 3u);
+  b.set_records_in_flight(1);
+  CHECK_EQ(b.apb_read(reg::kStatus).check_mask & 3u, 0);
+  b.set_records_in_flight(0);
+
+  RecordResult r;
+  Record seen{};
+  CHECK(b.retire_next(&seen, &r));
+  CHECK(b.arming_waits());
+  CHECK(b.retire_next(&seen, &r));
+  CHECK(!b.arming_waits());
+  CHECK(b.arming());
+  CHECK_EQ(b.sets_in_use(), 2);
+  b.arm_done();
+  CHECK(b.armed());
+
+  // the epoch-2 record frees the second set, so the next arming does not wait, and
+  // epoch 3, with no start and no descriptor, frees its set as it ends
+  CHECK(b.retire_next(&seen, &r));
+  CHECK_EQ(r.record.epoch, 2);
+  CHECK_EQ(b.sets_in_use(), 1);
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  CHECK(!b.arming_waits());
+  CHECK_EQ(b.sets_in_use(), 1);
+  CHECK_EQ(b.capture_length(4), 1);
+}
+
+// The epoch that the ARM ends frees its set first when it served no ensemble, and a
+// frame reset cancels a waiting arming
+void test_arming_wait_cases() {
+  Rig rig;
+  Block& b = rig.b;
+  b.set_auto_retire(false);
+  rig.write(reg::kAcqLength, 1);
+  rig.arm();
+  rig.queue(plain(2, 0));
+  rig.acquisitions(2);
+  rig.arm();
+  rig.acquisitions(3);
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  CHECK(!b.arming_waits());
+  CHECK_EQ(b.epoch(), 3);
+  CHECK_EQ(b.sets_in_use(), 2);
+
+  // epochs 1 and 3 hold the sets, so arming epoch 4 waits until the reset cancels it
+  b.arm_done();
+  rig.queue(plain(1, 1));
+  rig.acquisitions(1);
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  CHECK(b.arming_waits());
+  b.frame_reset();
+  CHECK(!b.arming());
+  CHECK(!b.arming_waits());
+  CHECK_EQ(rig.read(reg::kStatus) & 0xFF07u, 0x0300u);
+
+  // software arms again; the wait ends with epoch 1's record
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  CHECK(b.arming_waits());
+  RecordResult r;
+  Record seen{};
+  CHECK(b.retire_next(&seen, &r));
+  CHECK_EQ(r.record.epoch, 1);
+  CHECK(!b.arming_waits());
+  CHECK_EQ(b.epoch(), 4);
+  CHECK_EQ(rig.read(reg::kCntDiscarded), 3);
 }
 
 // A: 8 angles; 12 acquisitions; B, C queued; re-armed: B EPOCH_END, C from the new epoch
@@ -773,6 +948,9 @@ void run_block_tests() {
   test_worked_example();
   test_disarm_tail();
   test_disarm_while_arming();
+  test_arming_wait();
+  test_arming_wait_observed();
+  test_arming_wait_cases();
   test_late_descriptors();
   test_ring_drops();
   test_descriptor_checks();

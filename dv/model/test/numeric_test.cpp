@@ -10,6 +10,13 @@ using namespace cbf;
 
 namespace {
 
+// Every stored phase reads tap j alone; the mirrored phases then read tap 7 - j
+void single_tap(EnsembleParams& p, int j) {
+  for (auto& phase : p.coef) {
+    for (int i = 0; i < kNumTaps; i++) phase[i] = int16_t(i == j ? 1024 : 0);
+  }
+}
+
 // One straight-ahead angle, k = 1.0, F = 1.0, flat window, nearest-row filter
 EnsembleParams plain_params() {
   EnsembleParams p{};
@@ -23,12 +30,7 @@ EnsembleParams plain_params() {
   p.row_count = 8;
   p.out_shift = 0;
   for (auto& w : p.window) w = 512;
-  for (auto& phase : p.coef) {
-    phase[0] = 0;
-    phase[1] = 1024;
-    phase[2] = 0;
-    phase[3] = 0;
-  }
+  single_tap(p, kTapLead);
   return p;
 }
 
@@ -191,53 +193,125 @@ void test_transmit() {
 }
 
 void test_total() {
-  CHECK_EQ(base8(100, 50), 58);
-  CHECK_EQ(base8(0, -256), 264);
+  CHECK_EQ(base8(100, 50), 52);
+  CHECK_EQ(base8(0, -256), 258);
 
   // tx8 = rx8 = 50 samples, T0 = 0: row 100, phase 0
-  int32_t t = t16(base8(12800, 0), 12800);
-  CHECK_EQ(t, 1600);
-  CHECK_EQ(t >> 4, 100);
-  CHECK_EQ(t & 15, 0);
+  int32_t t = t64(base8(12800, 0), 12800);
+  CHECK_EQ(t, 6400);
+  CHECK_EQ(t >> 6, 100);
+  CHECK_EQ(t & 63, 0);
 
-  // +8 rounds to the nearest sixteenth: 23 / 256 -> 1 / 16
-  CHECK_EQ(t16(base8(15, 0), 0), 1);
-  CHECK_EQ(t16(base8(7, 0), 0), 0);
+  // +2 rounds Q.8 to the nearest sixty-fourth, half up
+  CHECK_EQ(t64(base8(1, 0), 0), 0);
+  CHECK_EQ(t64(base8(2, 0), 0), 1);
+  CHECK_EQ(t64(base8(5, 0), 0), 1);
+  CHECK_EQ(t64(base8(6, 0), 0), 2);
 
-  // before time zero: floor, row -1 phase 15
-  CHECK_EQ(t16(-8, 0), -1);
-  CHECK_EQ(asr(-1, 4), -1);
-  CHECK_EQ(-1 & 15, 15);
+  // before time zero: floor, row -1 phase 63
+  CHECK_EQ(t64(-2, 0), -1);
+  CHECK_EQ(asr(-1, 6), -1);
+  CHECK_EQ(-1 & 63, 63);
+
+  // the extremes the descriptor checks allow stay inside 21 bits
+  int32_t high = t64(base8(3063 * 256 + 255, -(4095 * 256 + 255)), (1u << 20) - 1);
+  CHECK_EQ(high, 720383);
+  CHECK(high < (1 << 20));
+  int32_t low = t64(base8(0, 4095 * 256 + 255), 0);
+  CHECK_EQ(low, -262144);
+  CHECK(low >= -(1 << 20));
+}
+
+void test_mirror() {
+  int16_t table[kCoefSets][kNumTaps];
+  for (int p = 0; p < kCoefSets; p++) {
+    for (int j = 0; j < kNumTaps; j++) table[p][j] = int16_t(100 * p + j);
+  }
+  int16_t h[kNumTaps];
+
+  // phases 0 to 32 as stored
+  phase_coefs(table, 0, h);
+  CHECK_EQ(h[0], 0);
+  CHECK_EQ(h[7], 7);
+  phase_coefs(table, 17, h);
+  CHECK_EQ(h[2], 1702);
+  phase_coefs(table, 32, h);
+  CHECK_EQ(h[0], 3200);
+  CHECK_EQ(h[7], 3207);
+
+  // h[p][j] = H[64 - p][7 - j] above 32
+  phase_coefs(table, 33, h);
+  CHECK_EQ(h[0], 3107);
+  CHECK_EQ(h[7], 3100);
+  phase_coefs(table, 48, h);
+  CHECK_EQ(h[3], 1604);
+  CHECK_EQ(h[4], 1603);
+  phase_coefs(table, 63, h);
+  CHECK_EQ(h[0], 107);
+  CHECK_EQ(h[5], 102);
+  CHECK_EQ(h[7], 100);
+
+  // Linear interpolation stored for 0 to 0.5: phase 48 (0.75) weighs rows n and n + 1
+  // by 256 and 768. q3 = 25632 >> 6 = 400, q4 = 153632 >> 6 = 2400, y = 2808 >> 4 = 175.
+  for (int p = 0; p < kCoefSets; p++) {
+    for (int j = 0; j < kNumTaps; j++) table[p][j] = 0;
+    table[p][3] = int16_t(1024 - 16 * p);
+    table[p][4] = int16_t(16 * p);
+  }
+  phase_coefs(table, 48, h);
+  CHECK_EQ(h[3], 256);
+  CHECK_EQ(h[4], 768);
+  int16_t s[kNumTaps] = {0, 0, 0, 100, 200, 0, 0, 0};
+  CHECK_EQ(interp(s, h), 175);
+  phase_coefs(table, 16, h);
+  CHECK_EQ(interp(s, h), 125);
+  phase_coefs(table, 32, h);
+  CHECK_EQ(interp(s, h), 150);
 }
 
 void test_interp() {
-  int16_t pass[4] = {0, 1024, 0, 0};
-  int32_t s[4] = {7, 100, 9, 11};
+  int16_t pass[kNumTaps] = {0, 0, 0, 1024, 0, 0, 0, 0};
+  int16_t s[kNumTaps] = {5, 6, 7, 100, 9, 11, 12, 13};
   CHECK_EQ(interp(s, pass), 100);
-  s[1] = -3;
+  s[3] = -3;
   CHECK_EQ(interp(s, pass), -3);
-  s[1] = -1;
+  s[3] = -1;
   CHECK_EQ(interp(s, pass), -1);
 
+  // tap 0 is row n - 3 and tap 7 row n + 4
+  int16_t first[kNumTaps] = {1024, 0, 0, 0, 0, 0, 0, 0};
+  int16_t last[kNumTaps] = {0, 0, 0, 0, 0, 0, 0, 1024};
+  CHECK_EQ(interp(s, first), 5);
+  CHECK_EQ(interp(s, last), 13);
+
   // halfway between 1 and 2 rounds up to 2
-  int16_t half[4] = {0, 512, 512, 0};
-  int32_t ramp[4] = {0, 1, 2, 0};
+  int16_t half[kNumTaps] = {0, 0, 0, 512, 512, 0, 0, 0};
+  int16_t ramp[kNumTaps] = {0, 0, 0, 1, 2, 0, 0, 0};
   CHECK_EQ(interp(ramp, half), 2);
 
   // q0 = -79.5 -> -80, y = -4.5 -> -5
-  int16_t negative[4] = {-1024, 0, 0, 0};
-  int32_t five[4] = {5, 0, 0, 0};
+  int16_t negative[kNumTaps] = {-1024, 0, 0, 0, 0, 0, 0, 0};
+  int16_t five[kNumTaps] = {5, 0, 0, 0, 0, 0, 0, 0};
   CHECK_EQ(interp(five, negative), -5);
 
-  // each product 1.5 in Q.4 rounds to 2, the sum 8 / 16 rounds to 1
-  int16_t three_halves[4] = {96, 96, 96, 96};
-  int32_t ones[4] = {1, 1, 1, 1};
+  // each product 1.5 in Q.4 rounds to 2, the sum 16 / 16 is 1
+  int16_t three_halves[kNumTaps] = {96, 96, 96, 96, 96, 96, 96, 96};
+  int16_t ones[kNumTaps] = {1, 1, 1, 1, 1, 1, 1, 1};
   CHECK_EQ(interp(ones, three_halves), 1);
+  // and -1.5 rounds to -1 each, -8 / 16 + 0.5 floors to 0
+  int16_t minus_ones[kNumTaps] = {-1, -1, -1, -1, -1, -1, -1, -1};
+  CHECK_EQ(interp(minus_ones, three_halves), 0);
 
-  // largest positive case stays in 18 bits
-  int16_t max_h[4] = {2047, 2047, 2047, 2047};
-  int32_t max_s[4] = {8191, 8191, 8191, 8191};
-  CHECK_EQ(interp(max_s, max_h), 65496);
+  // Extremes of the 19-bit y: q reaches 2^18 at -8192 x -2048, eight of them give 2^17
+  int16_t max_h[kNumTaps] = {2047, 2047, 2047, 2047, 2047, 2047, 2047, 2047};
+  int16_t min_h[kNumTaps] = {-2048, -2048, -2048, -2048, -2048, -2048, -2048, -2048};
+  int16_t max_s[kNumTaps] = {8191, 8191, 8191, 8191, 8191, 8191, 8191, 8191};
+  int16_t min_s[kNumTaps] = {-8192, -8192, -8192, -8192, -8192, -8192, -8192, -8192};
+  CHECK_EQ(interp(max_s, max_h), 130992);
+  CHECK_EQ(interp(min_s, min_h), 131072);
+  CHECK_EQ(interp(min_s, max_h), -131008);
+  CHECK_EQ(interp(max_s, min_h), -131056);
+  CHECK(interp(min_s, min_h) < (1 << 18));
 }
 
 void test_contrib_and_output() {
@@ -245,8 +319,14 @@ void test_contrib_and_output() {
   CHECK_EQ(contrib(1, 256), 1);
   CHECK_EQ(contrib(-1, 256), 0);
   CHECK_EQ(contrib(-1, 257), -1);
-  CHECK_EQ(contrib(65496, 1023), 130864);
   CHECK_EQ(contrib(100, 0), 0);
+
+  // extremes of the 19-bit a, and 64 of them in the 25-bit column sum
+  CHECK_EQ(contrib(131072, 1023), 261888);
+  CHECK_EQ(contrib(-131056, 1023), -261856);
+  CHECK(contrib(131072, 1023) < (1 << 18));
+  CHECK(64 * int64_t(contrib(131072, 1023)) < (1 << 24));
+  CHECK(64 * int64_t(contrib(-131056, 1023)) >= -(1 << 24));
 
   bool sat = true;
   CHECK_EQ(out_pixel(5, 1, &sat), 3);
@@ -284,34 +364,51 @@ Acquisition short_acquisition() {
   return acq;
 }
 
+// At r = 2 (M = 0) tx8 = rx8 = 256, so t64 = (514 - T0 + 256) >> 2
 void test_taps() {
   EnsembleParams p = plain_params();
   Acquisition acq = short_acquisition();
-
-  // r = 2: M = 0, tx8 = rx8 = 256; T0 = -248 lands on row 3, T0 = -504 on row 4 = L
-  p.t0 = -248;
   Derived d = derive(p, 128);
+
+  // T0 = -254: row 3 phase 0, read through tap 3; T0 = -510: row 4 = L
+  p.t0 = -254;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
-  p.t0 = -504;
+  p.t0 = -510;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
 
-  // the same delay read through tap 0 (row n - 1 = 3)
-  for (auto& phase : p.coef) {
-    phase[0] = 1024;
-    phase[1] = 0;
-  }
+  // T0 = -190: row 2 phase 48, mirrored to tap 4 (row 3); T0 = -446: row 3 phase 48 reads row 4
+  p.t0 = -190;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
-
-  // T0 = 520 puts row 0 phase 0 at the pixel: tap 0 reads row -1
-  p.t0 = 520;
+  p.t0 = -446;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
-  for (auto& phase : p.coef) {
-    phase[0] = 0;
-    phase[1] = 1024;
-  }
+
+  // tap 0 is row n - 3: row 3 phase 0 reads row 0, row 2 phase 0 (T0 = 2) reads row -1
+  single_tap(p, 0);
+  p.t0 = -254;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
+  p.t0 = 2;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
+
+  // tap 7 is row n + 4: before time zero, row -1 (T0 = 770) and row -4 (T0 = 1538) still
+  // reach rows 3 and 0, row -5 (T0 = 1794) reaches row -1
+  single_tap(p, 7);
+  p.t0 = 770;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
+  p.t0 = 1538;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
+  p.t0 = 1794;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
+
+  // mirrored, tap 7 becomes tap 0: row 6 phase 63 (T0 = -1274) reads row 3, row 7
+  // phase 63 (T0 = -1530) reads row 4 = L
+  p.t0 = -1274;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
+  p.t0 = -1530;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
 
   // only the element under the column at M = 0
+  single_tap(p, kTapLead);
+  p.t0 = -254;
   CHECK_EQ(column_sum(p, d, 0, acq, 11, 2, 128), 0);
   CHECK_EQ(column_sum(p, d, 0, acq, 9, 2, 128), 0);
 
@@ -455,21 +552,33 @@ void test_band_span() {
   CHECK_EQ(tx_rows(p, d, 128), 178);
   CHECK(band_span_ok(p, 128));
 
-  // straight ahead: TX_ROWS = ceil(3.5) = 4, K <= 496 * FNUM * 32
+  // straight ahead: TX_ROWS = ceil(3.5) = 4, K <= 492 * FNUM * 32
   p = plain_params();
   p.fnum = 1;
-  p.k = 15872;
+  p.k = 15744;
   CHECK_EQ(tx_rows(p, derive(p, 128), 128), 4);
   CHECK(band_span_ok(p, 128));
-  p.k = 15873;
+  p.k = 15745;
   CHECK(!band_span_ok(p, 128));
 
-  // reduced build: TXS = C + 15 |S| = 0.5 -> 1 row, K <= 499 * 32
+  // reduced build: TXS = C + 15 |S| = 0.5 -> 1 row, K <= 495 * 32
   CHECK_EQ(tx_rows(p, derive(p, 16), 16), 1);
-  p.k = 15968;
+  p.k = 15840;
   CHECK(band_span_ok(p, 16));
-  p.k = 15969;
+  p.k = 15841;
   CHECK(!band_span_ok(p, 16));
+
+  // sine 0.5 at FNUM = 255: TX_ROWS steps from 492 to 493 between K = 31510 and 31511,
+  // and the bound drops from 4 * 8160 to 3 * 8160
+  p = plain_params();
+  p.fnum = 255;
+  p.sin_code[0] = 1 << 21;
+  p.k = 31510;
+  CHECK_EQ(tx_rows(p, derive(p, 128), 128), 492);
+  CHECK(band_span_ok(p, 128));
+  p.k = 31511;
+  CHECK_EQ(tx_rows(p, derive(p, 128), 128), 493);
+  CHECK(!band_span_ok(p, 128));
 
   // sine 0.5 at K = 16: 127 * 8 rows, far too wide
   p = plain_params();
@@ -537,6 +646,7 @@ void run_numeric_tests() {
   test_window();
   test_transmit();
   test_total();
+  test_mirror();
   test_interp();
   test_contrib_and_output();
   test_taps();

@@ -2,9 +2,9 @@
 // ensemble's record and the next ensemble's first band within 4,096 core cycles of the
 // later of the error response and the end of the ensemble ahead
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_abort";
+namespace top { inline namespace top_abort { void test_main(Harness& h); } }
 
 namespace {
 
@@ -154,3 +154,5 @@ void top::test_main(Harness& h) {
     h.log().error("errors injected: rf %d, img %d, expected 1 and 2", h.rf().error_hits(), h.img().error_hits());
   }
 }
+
+static const top::TestRegistration registration("top_abort", top::test_main);

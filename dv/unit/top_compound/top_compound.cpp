@@ -1,8 +1,8 @@
 // 8-angle compounding under random backpressure, with throughput figures
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_compound";
+namespace top { inline namespace top_compound { void test_main(Harness& h); } }
 
 namespace {
 
@@ -122,3 +122,5 @@ void top::test_main(Harness& h) {
                   angles * ideal, angles);
   }
 }
+
+static const top::TestRegistration registration("top_compound", top::test_main);

@@ -1,8 +1,8 @@
 // Corner cases of the numeric contract and of framing, over four epochs
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_corners";
+namespace top { inline namespace top_corners { void test_main(Harness& h); } }
 
 namespace {
 
@@ -171,3 +171,5 @@ void top::test_main(Harness& h) {
   h.acquire(acquisitions, 4096, 4200, wave);
   h.wait_records(size_t(queued));
 }
+
+static const top::TestRegistration registration("top_corners", top::test_main);

@@ -2,9 +2,9 @@
 // HALT_CAUSE 2, CPL_HEAD stays and the record is not counted; after RESUME the next
 // record goes to the same entry
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_cpl_error";
+namespace top { inline namespace top_cpl_error { void test_main(Harness& h); } }
 
 namespace {
 
@@ -88,3 +88,5 @@ void top::test_main(Harness& h) {
   h.check_registers();
   if (h.read(kCplHead) != (head + 1) % s.cpl_size) h.log().error("CPL_HEAD did not advance after RESUME");
 }
+
+static const top::TestRegistration registration("top_cpl_error", top::test_main);

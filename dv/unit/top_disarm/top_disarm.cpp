@@ -1,9 +1,9 @@
 // CTRL.DISARM written while arming, in the middle of an acquisition and between
 // acquisitions with descriptors queued; records, images and counters against the model
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_disarm";
+namespace top { inline namespace top_disarm { void test_main(Harness& h); } }
 
 namespace {
 
@@ -184,3 +184,5 @@ void top::test_main(Harness& h) {
   check_ignored();
   h.expect_statuses(0, {0, 0, 0, 0, cbf::kStatusEpochEnd, 0, 0, 0, 0});
 }
+
+static const top::TestRegistration registration("top_disarm", top::test_main);

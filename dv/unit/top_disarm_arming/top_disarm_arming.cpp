@@ -2,9 +2,9 @@
 // shows the arming over belong to no epoch, and the next descriptor starts the epoch
 // after at number 0
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_disarm_arming";
+namespace top { inline namespace top_disarm_arming { void test_main(Harness& h); } }
 
 namespace {
 
@@ -69,3 +69,5 @@ void top::test_main(Harness& h) {
                   r.first_seq, r.status);
   }
 }
+
+static const top::TestRegistration registration("top_disarm_arming", top::test_main);

@@ -1,8 +1,8 @@
 // Error responses, invalid descriptors and dropped acquisitions
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_errors";
+namespace top { inline namespace top_errors { void test_main(Harness& h); } }
 
 namespace {
 
@@ -183,3 +183,5 @@ void top::test_main(Harness& h) {
     h.expect_statuses(records - 2, {cbf::kStatusOk, cbf::kStatusOk});
   }
 }
+
+static const top::TestRegistration registration("top_errors", top::test_main);

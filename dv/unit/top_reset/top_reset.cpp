@@ -1,9 +1,9 @@
 // Each reset alone in mid-traffic, an access and a frame start in the first cycle after
 // each, then re-arming and a bit-exact ensemble
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_reset";
+namespace top { inline namespace top_reset { void test_main(Harness& h); } }
 
 namespace {
 
@@ -96,3 +96,5 @@ void top::test_main(Harness& h) {
   records += 1;
   h.wait_records(records);
 }
+
+static const top::TestRegistration registration("top_reset", top::test_main);

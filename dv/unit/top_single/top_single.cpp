@@ -1,8 +1,8 @@
 // Single-angle ensembles back to back, each with its own descriptor
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
-const char* const top::kTestName = "top_single";
+namespace top { inline namespace top_single { void test_main(Harness& h); } }
 
 void top::test_main(Harness& h) {
   Setup s = h.standard_setup();
@@ -62,3 +62,5 @@ void top::test_main(Harness& h) {
   h.check_irq();
   h.read(cbf::reg::kIrqStatus);
 }
+
+static const top::TestRegistration registration("top_single", top::test_main);

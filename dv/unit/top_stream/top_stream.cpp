@@ -2,11 +2,11 @@
 // backpressure: no acquisition dropped, images bit-exact, and per ensemble the cycles
 // per angle and the array's busy fraction against the sustained-input figures
 
-#include "../../top/harness.cpp"
+#include "../../top/harness.h"
 
 #include <verilated.h>
 
-const char* const top::kTestName = "top_stream";
+namespace top { inline namespace top_stream { void test_main(Harness& h); } }
 
 namespace {
 
@@ -159,3 +159,5 @@ void top::test_main(Harness& h) {
     if (worst_busy < kMinBusy) h.log().error("array busy %.1f%% of an ensemble, below 90%%", 100.0 * worst_busy);
   }
 }
+
+static const top::TestRegistration registration("top_stream", top::test_main);

@@ -1,0 +1,172 @@
+// Three armings in a row while the first epoch's ensembles still wait, each epoch with
+// its own interpolation table, then a waiting arming while the engine runs
+
+#include <algorithm>
+#include <cstring>
+
+#include "../../top/harness.h"
+
+namespace top { inline namespace top_epochs { void test_main(Harness& h); } }
+
+namespace {
+
+using Table = int16_t[cbf::kCoefSets][cbf::kNumTaps];
+
+cbf::EnsembleParams params(const top::Harness& h, int angles, int index, double first_degrees, int rows = 128) {
+  cbf::EnsembleParams p = top::default_params(angles, h.image_address(index));
+  const double steps[4] = {0.0, -6.0, 6.0, -12.0};
+  for (int a = 0; a < angles; a++) top::set_angle(p, a, first_degrees + steps[a % 4]);
+  p.row_count = rows;
+  p.out_shift = 3;
+  return p;
+}
+
+// The file's table with every tap moved by up to spread codes
+void perturbed(const top::Setup& s, top::Rng& rng, int spread, Table& table) {
+  for (int p = 0; p < cbf::kCoefSets; p++) {
+    for (int j = 0; j < cbf::kNumTaps; j++) {
+      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
+      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
+    }
+  }
+}
+
+void full_range(top::Rng& rng, Table& table) {
+  for (auto& phase : table) {
+    for (auto& tap : phase) tap = int16_t(rng.range(-2048, 2047));
+  }
+}
+
+void expect_arming_alone(top::Harness& h, uint32_t epoch, const char* when) {
+  using namespace cbf::reg;
+  uint32_t status = h.read(kStatus);
+  if ((status & (kStatusArmed | kStatusArming)) != kStatusArming || ((status >> 8) & 0xFF) != epoch) {
+    h.log().error("STATUS 0x%08x %s: expected ARMING alone in epoch %u", status, when, epoch);
+  }
+}
+
+}  // namespace
+
+void top::test_main(Harness& h) {
+  using namespace cbf::reg;
+  const int length = 300;
+  const int later_length = 256;
+  const int period = 400;
+  Setup s = h.standard_setup();
+  s.acq_length = uint32_t(length);
+  h.backpressure(1);
+  h.configure(s);
+  Waveform wave;
+  wave.amplitude = 2500;
+  wave.noise = 500;
+  Table table;
+
+  // Epoch 1 with the file's table; the engine stays off, so its ensembles wait
+  h.arm(false);
+  h.queue(params(h, 2, 0, -10.0), false, 0x100);
+  h.queue(params(h, 3, 1, 8.0), false, 0x101);
+  h.acquire(5, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+  if (!h.records().empty()) h.log().error("a record came out with the engine disabled");
+
+  // Epoch 2 takes the second set at once
+  perturbed(s, h.rng(), 300, table);
+  h.write_coefficients(table);
+  h.arm(false);
+  h.queue(params(h, 2, 2, 15.0), false, 0x200);
+  h.queue(params(h, 1, 3, -3.0), false, 0x201);
+  h.acquire(3, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+
+  // Epoch 3, with new capture settings and a table over the whole range, finds both
+  // sets in use and waits. STATUS keeps epoch 2 until the arming is sent, and a second
+  // ARM meanwhile is ignored.
+  full_range(h.rng(), table);
+  h.write_coefficients(table);
+  h.write(kAcqLength, uint32_t(later_length));
+  h.write(kEqCoef, 900);
+  h.write(kEqCoef + 4, 80);
+  h.write(kEqCoef + 8, uint32_t(-20) & 0xFFF);
+  h.arm_begin(false);
+  uint64_t armed = h.cycle();
+  expect_arming_alone(h, 2, "after the third ARM");
+  h.write(kCtrl, kCtrlArm);
+  expect_arming_alone(h, 2, "after an ARM during the wait");
+
+  // Starts during the wait are ignored and counted, and write nothing to the ring. They
+  // come well after the ARM, because a start before the frame domain has ended epoch 2
+  // still belongs to it.
+  h.wait_cycles(1000);
+  uint32_t ignored = h.read(kCntIgnoredFrames);
+  uint32_t captured = h.read(kCntCaptured);
+  int capture_writes = 0;
+  h.watch([&h, &capture_writes](const PortEvent& e) {
+    if (!e.rf || std::strcmp(e.kind, "aw") != 0) return;
+    if (capture_writes++ == 0) {
+      h.log().error("capture write at 0x%llx (slot %llu) during the wait", (unsigned long long)e.addr,
+                    (unsigned long long)((e.addr - h.setup().acq_base) >> 20));
+    }
+  });
+  h.acquire(2, length, period, wave, false, [&h, armed](int i) {
+    if (i > 0) return;
+    h.log().info("first start during the wait, %llu core cycles after the ARM", (unsigned long long)(h.cycle() - armed));
+  });
+  h.wait_frames();
+  h.quiesce(2000);
+  h.watch(nullptr);
+  if (capture_writes > 0) h.log().info("%d capture bursts during the wait", capture_writes);
+  uint32_t grown = h.read(kCntIgnoredFrames) - ignored;
+  if (grown != uint32_t(2 * length)) {
+    h.log().error("CNT_IGNORED_FRAMES grew by %u during the wait, expected %d", grown, 2 * length);
+  }
+  if (h.read(kCntCaptured) != captured) h.log().error("an acquisition was captured during the wait");
+  h.wait_cycles(2000);
+  expect_arming_alone(h, 2, "after starts during the wait");
+
+  // The engine drains epoch 1, whose set then goes to epoch 3. Epoch 3's ensembles are
+  // large and the image port slow, so they are still being beamformed at the fifth ARM.
+  h.set_enable(true);
+  h.wait_records(2);
+  h.arm_finish();
+  h.backpressure(2);
+  h.queue(params(h, 4, 4, -14.0, 256), false, 0x300);
+  h.queue(params(h, 4, 5, 14.0, 256), false, 0x301);
+  h.acquire(8, later_length, period, wave);
+  h.wait_frames();
+
+  // Epoch 4 takes the set that epoch 2 has freed
+  perturbed(s, h.rng(), 600, table);
+  h.write_coefficients(table);
+  h.arm();
+  h.queue(params(h, 1, 6, 4.0), false, 0x400);
+  h.acquire(1, later_length, period, wave);
+  h.wait_frames();
+
+  // Epoch 5 waits for epoch 3 with the engine running
+  perturbed(s, h.rng(), 150, table);
+  h.write_coefficients(table);
+  h.arm_begin(true);
+  bool waited = h.model().arming_waits();
+  h.read(kStatus);
+  h.log().info("fifth arming %s, %zu records out", waited ? "waits for epoch 3" : "did not wait", h.records().size());
+  if (!waited) h.note("top_epochs: epoch 3 was drained before the fifth ARM, so that arming did not wait");
+  h.wait_records(7);
+  h.arm_finish();
+  h.queue(params(h, 2, 7, -12.0), false, 0x500);
+  h.acquire(2, later_length, period, wave);
+  h.wait_records(8);
+
+  // Every record in its epoch, beamformed and compared
+  const unsigned epochs[8] = {1, 1, 2, 2, 3, 3, 4, 5};
+  for (size_t i = 0; i < h.records().size() && i < 8; i++) {
+    const RecordSeen& r = h.records()[i];
+    if (r.record.epoch != epochs[i] || r.record.status != cbf::kStatusOk || !r.image_checked) {
+      h.log().error("record %zu: epoch %u, status %u%s; expected epoch %u, OK, image compared", i, r.record.epoch,
+                    r.record.status, r.image_checked ? "" : ", image not compared", epochs[i]);
+    }
+  }
+}
+
+static const top::TestRegistration registration("top_epochs", top::test_main);

@@ -1,2 +1,0 @@
-../../top/tb_top_harness.sv
-tb_top_single.sv
