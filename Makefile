@@ -28,18 +28,23 @@ endif
 # KEEP_OBJECTS=1 keeps them for debugging.
 KEEP_OBJECTS ?=
 
-# Unit tests: dv/unit/NAME/files.f lists the testbench (paths relative to itself), tb_NAME is its top, every
-# .cpp beside it and the reference model are linked in, and SIZES says which builds
-# it runs at.
-UNIT_DIRS := $(sort $(dir $(wildcard dv/unit/*/files.f)))
-UNIT_NAMES := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
+# Unit tests: dv/unit/NAME/files.f lists the testbench (paths relative to itself),
+# tb_NAME is its top, and every .cpp beside it and the reference model are linked in.
+# The top-level tests dv/unit/top_*/ share one testbench per size, Vtb_top, which
+# links every top_*.cpp and runs the test named by +test=NAME. SIZES says which
+# builds a test runs at.
+UNIT_NAMES := $(filter-out top_%,$(patsubst dv/unit/%/,%,$(sort $(dir $(wildcard dv/unit/*/files.f)))))
+TOP_NAMES := $(patsubst dv/unit/%/,%,$(sort $(dir $(wildcard dv/unit/top_*/top_*.cpp))))
+TEST_NAMES := $(sort $(UNIT_NAMES) $(TOP_NAMES))
 MODEL_SRC := $(wildcard dv/model/*.cpp)
+TOP_SRC := dv/top/harness.cpp $(wildcard dv/unit/top_*/top_*.cpp)
+BENCH_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/cover/* dv/sim_models/* dv/model/*.h) $(MODEL_SRC)
 
-.PHONY: all lint test elab accuracy coverage formal mutants clean help
+.PHONY: all lint test test-full elab accuracy coverage formal mutants clean help
 all: lint test elab
 
 help:
-	@echo "targets: lint test elab accuracy coverage formal mutants unit-NAME (SIZE=full|small) clean"
+	@echo "targets: lint test test-full elab accuracy coverage formal mutants unit-NAME (SIZE=full|small) clean"
 
 # Lint: Verilator and slang on each shipped build
 lint:
@@ -49,9 +54,13 @@ lint:
 	  $(SLANG) --top $(LINT_TOP) -F $$f -F $(SIM_MODELS) --error-limit 20 -Wextra -Werror=unused-but-set-variable; \
 	done
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests. At full size a top-level test runs its
+# first seed here and the others under test-full.
 test:
-	@bash dv/run_tests.sh $(BUILD) $(UNIT_NAMES)
+	@bash dv/run_tests.sh $(BUILD) $(TEST_NAMES)
+
+test-full:
+	@bash dv/run_tests.sh -f $(BUILD) $(TOP_NAMES)
 
 # The image-quality ratio is a listed known failure: the budget exits 3 when only the
 # ratio is missed, and anything else still fails.
@@ -65,7 +74,7 @@ accuracy:
 # Line and branch coverage over every test, merged. Coverage builds go to their own
 # folder. The report exits 3 when only the target is missed.
 coverage:
-	@bash dv/coverage/run.sh $(abspath $(BUILD))/coverage $(UNIT_NAMES); rc=$$?; \
+	@bash dv/coverage/run.sh $(abspath $(BUILD))/coverage $(TEST_NAMES); rc=$$?; \
 	if [ $$rc -eq 3 ] && grep -qx coverage dv/known_failures.txt; then \
 	  echo "KNOWN-FAIL coverage: below target (listed in dv/known_failures.txt)"; \
 	else exit $$rc; fi
@@ -79,17 +88,29 @@ formal:
 mutants:
 	@bash dv/mutants/run.sh -b $(BUILD)
 
-define unit_rule
-$(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $$(wildcard rtl/*.sv rtl/*.f) $(MODEL_SRC) $$(wildcard dv/model/*.h dv/top/*)
-	@mkdir -p $$(@D)
-	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $$(@D) -o Vtb_$(1) \
-	  --top-module tb_$(1) -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) \
-	  -F dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) $(MODEL_SRC) > $$(@D)/build.log 2>&1 \
-	  || { tail -40 $$(@D)/build.log; exit 1; }
-	$(if $(KEEP_OBJECTS),,@find $$(@D) -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' \
+# Verilate and compile one testbench: $(1) top module, $(2) size, $(3) its own sources
+define bench_recipe
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $(@D) -o $(@F) --top-module $(1) \
+	  -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) $(3) $(MODEL_SRC) \
+	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	echo "built in $$(( $$(date +%s) - start )) s with $(JOBS) jobs" >> $(@D)/build.log
+	$(if $(KEEP_OBJECTS),,@find $(@D) -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' \
 	  -o -name '*.h' -o -name '*.gch' -o -name '*.d' -o -name '*.mk' \) -delete)
 endef
+
+define unit_rule
+$(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $(BENCH_DEPS)
+	$$(call bench_recipe,tb_$(1),$(2),-F dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp))
+endef
 $(foreach n,$(UNIT_NAMES),$(foreach s,full small,$(eval $(call unit_rule,$(n),$(s)))))
+
+define top_rule
+$(BUILD)/$(1)/top/Vtb_top: $(TOP_SRC) $(wildcard dv/top/* dv/accuracy/*.h) $(BENCH_DEPS)
+	$$(call bench_recipe,tb_top_harness,$(1),dv/top/tb_top_harness.sv $(TOP_SRC))
+endef
+$(foreach s,full small,$(eval $(call top_rule,$(s))))
 
 SIZE ?= small
 define unit_run_rule
@@ -98,7 +119,22 @@ unit-$(1): $(BUILD)/$(SIZE)/$(1)/Vtb_$(1)
 endef
 $(foreach n,$(UNIT_NAMES),$(eval $(call unit_run_rule,$(n))))
 
+define top_run_rule
+unit-$(1): $(BUILD)/$(SIZE)/top/Vtb_top
+	$$< +test=$(1) +seed=1
+endef
+$(foreach n,$(TOP_NAMES),$(eval $(call top_run_rule,$(n))))
+
 include tools/tools.mk
 
 clean:
 	rm -rf $(BUILD)
+
+# Image quality measured on the full-size RTL: the accuracy scenes through the block,
+# checked bit for bit against both models. Simulating every scene takes many minutes,
+# so this target stays out of CI.
+ACCURACY_RTL_JOBS ?= 1
+.PHONY: accuracy-rtl
+accuracy-rtl: $(BUILD)/full/top/Vtb_top
+	$(PYTHON) dv/accuracy/rtl_image.py --sim $(abspath $<) --build $(abspath $(BUILD))/accuracy-rtl \
+	  --jobs $(ACCURACY_RTL_JOBS)

@@ -145,6 +145,15 @@ Resets
      - an APB access in the first core cycle after the core reset
      - ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
        ``top_single``, ``top_stream``
+   * - ``arm_held_for_coef_set``
+     - a ``CTRL.ARM`` taken while both coefficient sets are in use
+     - ``regs``, ``top_epochs``
+   * - ``arm_hold_released``
+     - a waiting arming proceeds once a set is free
+     - ``regs``, ``top_epochs``
+   * - ``disarm_while_arm_held``
+     - a ``CTRL.DISARM`` while an arming waits for a set
+     - ``regs``
    * - ``apb_after_frame_reset``
      - an APB access in the first core cycle after the frame reset
      - ``top_reset``
@@ -309,6 +318,13 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
    * - ``top_disarm``
      - small
      - ``CTRL.DISARM`` while arming, in mid-acquisition and between acquisitions
+   * - ``top_epochs``
+     - small
+     - three armings in a row while the first epoch's ensembles wait, each epoch with
+       its own interpolation table, so that the third arming waits for a coefficient
+       set. Frames and an ``ARM`` during the wait are ignored, and ``STATUS`` keeps
+       the old epoch until the arming is sent. A later arming waits while the engine
+       runs.
    * - ``top_reset``
      - small
      - each reset alone in mid-traffic, re-arming, a bit-exact ensemble after each,

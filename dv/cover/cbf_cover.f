@@ -3,9 +3,9 @@ cbf_cover_top.sv
 cbf_cover_regs.sv
 cbf_cover_capture_frame.sv
 cbf_cover_capture_writer.sv
+cbf_cover_axi.sv
 cbf_cover_axi_rf_wr.sv
 cbf_cover_axi_rf_rd.sv
-cbf_cover_axi_img.sv
 cbf_cover_desc_check.sv
 cbf_cover_desc_record.sv
 cbf_cover_window_ctrl.sv

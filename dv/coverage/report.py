@@ -8,56 +8,50 @@ import re
 import sys
 
 TARGET = 90.0
-RTL_PREFIX = "rtl/"
 
 # Verilator files the arms of if chains and the items of a case as line points.
 # They are branches too, so they count in both figures.
 ARM_COMMENTS = ("if", "else", "elsif", "case")
 
-
-def parse_point(key):
-    fields = {}
-    for item in key.split("\x01"):
-        if "\x02" in item:
-            name, value = item.split("\x02", 1)
-            fields[name] = value
-    return fields
+# A checker bound to several ports names its points after the bound instance, so
+# aw_backpressure under u_cover_rf is rf_aw_backpressure.
+PORT_CHECKERS = ("dv/cover/cbf_cover_axi.sv",)
 
 
 def parse_lines(text):
     lines = set()
-    for part in text.split(","):
-        if "-" in part:
-            first, last = part.split("-")
-            lines.update(range(int(first), int(last) + 1))
-        elif part:
-            lines.add(int(part))
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
     return lines
 
 
-def read_points(path):
-    """Points merged over instances and builds: (file, line, column, type, comment)."""
+def read_points(path, errors):
+    """Points merged over instances and builds: (file, line, column, type, name)."""
     points = collections.defaultdict(lambda: [0, set()])
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path, encoding="latin-1") as handle:
         for row in handle:
-            match = pattern.match(row.rstrip("\n"))
+            match = re.match(r"^C '(.*)' (\d+)$", row.rstrip("\n"))
             if not match:
                 continue
-            fields = parse_point(match.group(1))
-            kind = fields.get("t", "")
-            key = (fields.get("f", ""), int(fields.get("l", "0")), int(fields.get("n", "0")), kind,
-                   fields.get("o", fields.get("bin", "")))
-            entry = points[key]
-            entry[0] += int(match.group(2))
-            entry[1] |= parse_lines(fields["S"]) if "S" in fields else {key[1]}
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            name = fields.get("o", fields.get("bin", ""))
+            if fields.get("f") in PORT_CHECKERS:
+                port = re.search(r"(?:^|\.)u_cover_(\w+)\.", fields.get("h", ""))
+                if not port:
+                    errors.append(f"point {name} of {fields['f']} has no u_cover_PORT instance: {fields.get('h')}")
+                    continue
+                name = f"{port.group(1)}_{name}"
+            line = int(fields.get("l", "0"))
+            key = (fields.get("f", ""), line, int(fields.get("n", "0")), fields.get("t", ""), name)
+            points[key][0] += int(match.group(2))
+            points[key][1] |= parse_lines(fields["S"]) if "S" in fields else {line}
     return points
 
 
-def read_exclusions(path):
+def read_exclusions(path, errors):
     """Rows of FILE | PATTERN | REASON; PATTERN is matched against the point's own line."""
     exclusions = []
-    errors = []
     with open(path, encoding="utf-8") as handle:
         for number, row in enumerate(handle, 1):
             row = row.strip()
@@ -69,34 +63,30 @@ def read_exclusions(path):
                 continue
             exclusions.append({"file": parts[0], "pattern": re.compile(parts[1]), "reason": parts[2],
                                "where": f"{path}:{number}", "hits": 0})
-    return exclusions, errors
+    return exclusions
 
 
-def read_plan(path):
-    """Cover point names from the first column of the plan's cover point table."""
-    names = []
-    errors = []
+def read_plan(path, errors):
+    """Cover point names from the first column of the plan's cover point tables."""
     try:
         with open(path, encoding="utf-8") as handle:
             text = handle.read().split("\n")
     except OSError as error:
-        return names, [f"{path}: {error.strerror}"]
-    in_table = False
-    header = True
+        errors.append(f"{path}: {error.strerror}")
+        return []
+    names = []
+    in_table = header = False
     for row in text:
         if row.strip().startswith(".. list-table::"):
-            in_table = False
-            header = True
+            in_table, header = False, True
             continue
         match = re.match(r"^\s*\* - (.*)$", row)
         if not match:
             continue
         cell = match.group(1).strip()
         if header:
-            header = False
-            in_table = cell == "Cover point"
-            continue
-        if in_table:
+            header, in_table = False, cell == "Cover point"
+        elif in_table:
             name = re.fullmatch(r"``(\w+)``", cell)
             if name:
                 names.append(name.group(1))
@@ -104,21 +94,19 @@ def read_plan(path):
                 errors.append(f"{path}: cover point cell {cell!r} is not a ``name``")
     if not names:
         errors.append(f"{path}: no cover point table")
-    duplicates = sorted({name for name in names if names.count(name) > 1})
-    for name in duplicates:
+    for name in sorted({name for name in names if names.count(name) > 1}):
         errors.append(f"{path}: cover point {name} listed twice")
-    return names, errors
+    return names
 
 
-def source_line(cache, name, number):
+def source_lines(cache, name):
     if name not in cache:
         try:
             with open(name, encoding="utf-8") as handle:
                 cache[name] = handle.read().split("\n")
         except OSError:
             cache[name] = []
-    text = cache[name]
-    return text[number - 1] if 0 < number <= len(text) else ""
+    return cache[name]
 
 
 def percent(hit, total):
@@ -130,30 +118,30 @@ def main():
     parser.add_argument("data", help="merged coverage data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True, help="test plan with the cover point table")
-    parser.add_argument("--missed", action="store_true", help="list every point never hit")
     args = parser.parse_args()
 
-    points = read_points(args.data)
-    exclusions, errors = read_exclusions(args.exclusions)
-    plan, plan_errors = read_plan(args.plan)
-    errors += plan_errors
+    errors = []
+    points = read_points(args.data, errors)
+    exclusions = read_exclusions(args.exclusions, errors)
+    plan = read_plan(args.plan, errors)
     sources = {}
 
     # Lines and branches of the RTL, less the exclusions
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
-    cover_points = {}
+    named = collections.defaultdict(lambda: [0, set()])
     excluded = 0
     for key, (count, named_lines) in sorted(points.items()):
         name, line, _, kind, comment = key
         if kind in ("user", "covergroup"):
-            cover_points[key] = count
+            named[comment][0] += count
+            named[comment][1].add(f"{name}:{line}")
             continue
-        if not name.startswith(RTL_PREFIX) or kind not in ("line", "branch"):
+        if not name.startswith("rtl/") or kind not in ("line", "branch"):
             continue
-        text = source_line(sources, name, line)
-        rule = next((rule for rule in exclusions
-                     if rule["file"] == name and rule["pattern"].search(text)), None)
+        text = source_lines(sources, name)
+        text = text[line - 1] if 0 < line <= len(text) else ""
+        rule = next((rule for rule in exclusions if rule["file"] == name and rule["pattern"].search(text)), None)
         if rule:
             rule["hits"] += 1
             excluded += 1
@@ -167,11 +155,10 @@ def main():
     # The latter is a miss unless a rule for the file matches one of its lines.
     unbuilt = {}
     wiring = []
-    for name in sorted(glob.glob(RTL_PREFIX + "*.sv")):
+    for name in sorted(glob.glob("rtl/*.sv")):
         if name in lines or name in branches:
             continue
-        with open(name, encoding="utf-8") as handle:
-            text = handle.read().split("\n")
+        text = source_lines(sources, name)
         if not any(re.match(r"\s*(always\w*|initial|final)\b", row) for row in text):
             if any(row.startswith("module ") for row in text):
                 wiring.append(name)
@@ -181,7 +168,6 @@ def main():
         if rule:
             rule["hits"] += 1
         unbuilt[name] = rule
-
     for rule in exclusions:
         if rule["hits"] == 0:
             errors.append(f"{rule['where']}: exclusion matches no point in {rule['file']}")
@@ -194,21 +180,16 @@ def main():
             print(f"{name:34} wiring only, no points")
             continue
         if name in unbuilt:
-            state = "excluded" if unbuilt[name] else "never simulated"
-            print(f"{name:34} {state}")
+            print(f"{name:34} {'excluded' if unbuilt[name] else 'never simulated'}")
             continue
-        file_line_hits = sum(1 for count in lines[name].values() if count)
-        file_lines = len(lines[name])
-        file_branch_hits = sum(1 for count in branches[name].values() if count)
-        file_branches = len(branches[name])
-        line_hit += file_line_hits
-        line_total += file_lines
-        branch_hit += file_branch_hits
-        branch_total += file_branches
-        file_line_percent = percent(file_line_hits, file_lines)
-        file_branch_percent = percent(file_branch_hits, file_branches)
-        print(f"{name:34} {file_line_hits:5}/{file_lines:<5} {file_line_percent:5.1f}% "
-              f"{file_branch_hits:5}/{file_branches:<5} {file_branch_percent:5.1f}%")
+        hits = (sum(1 for count in lines[name].values() if count), len(lines[name]),
+                sum(1 for count in branches[name].values() if count), len(branches[name]))
+        line_hit += hits[0]
+        line_total += hits[1]
+        branch_hit += hits[2]
+        branch_total += hits[3]
+        print(f"{name:34} {hits[0]:5}/{hits[1]:<5} {percent(hits[0], hits[1]):5.1f}% "
+              f"{hits[2]:5}/{hits[3]:<5} {percent(hits[2], hits[3]):5.1f}%")
     line_percent = percent(line_hit, line_total)
     branch_percent = percent(branch_hit, branch_total)
     print(f"{'total':34} {line_hit:5}/{line_total:<5} {line_percent:5.1f}% "
@@ -218,16 +199,11 @@ def main():
         print(f"  {rule['file']} ({rule['hits']}): {rule['reason']}")
 
     # Cover points, each summed over its instances and builds
-    named = collections.defaultdict(lambda: [0, set()])
-    for key, count in cover_points.items():
-        named[key[4]][0] += count
-        named[key[4]][1].add(f"{key[0]}:{key[1]}")
     cover_hit = sum(1 for count, _ in named.values() if count)
     print(f"cover points: {cover_hit}/{len(named)} hit")
     for name in sorted(named):
         count, places = named[name]
-        state = "" if count else "  MISSED"
-        print(f"  {name:34} {count:10} {', '.join(sorted(places))}{state}")
+        print(f"  {name:34} {count:10} {', '.join(sorted(places))}{'' if count else '  MISSED'}")
         if len(places) > 1:
             errors.append(f"cover point {name} is declared in more than one place")
     for name in plan:
@@ -235,15 +211,6 @@ def main():
             errors.append(f"cover point {name} of the test plan is not in the coverage data")
     for name in sorted(set(named) - set(plan)):
         errors.append(f"cover point {name} is not in the test plan")
-
-    if args.missed:
-        for name in sorted(lines):
-            for number in sorted(n for n, count in lines[name].items() if not count):
-                print(f"missed line {name}:{number}: {source_line(sources, name, number).strip()}")
-        for name in sorted(branches):
-            for key in sorted(k for k, count in branches[name].items() if not count):
-                print(f"missed branch {name}:{key[1]} {key[4]}: "
-                      f"{source_line(sources, name, key[1]).strip()}")
 
     for error in errors:
         print(f"ERROR {error}")

@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import functools
 import hashlib
 import pathlib
 import re
@@ -76,12 +77,10 @@ ASSERTION = re.compile(r"\b(assert|assume|cover)\s+property\b|^property\b|^endpr
 
 
 def unit_of(name):
-    for prefix, cls, test in UNITS:
-        if name.startswith(prefix):
-            return cls, test
-    return None, None
+    return next(((cls, test) for prefix, cls, test in UNITS if name.startswith(prefix)), (None, None))
 
 
+@functools.lru_cache(maxsize=None)
 def source(rev, name):
     return subprocess.run(["git", "-C", str(ROOT), "show", f"{rev}:rtl/{name}"],
                           capture_output=True, text=True, check=True).stdout
@@ -102,11 +101,10 @@ def candidates(text):
         if text.startswith("`if"):
             ifdef_depth += 1
         if ifdef_depth:
-            if text.startswith("`endif"):
-                ifdef_depth -= 1
+            ifdef_depth -= text.startswith("`endif")
             continue
-        if text.startswith("module "):
-            in_header = True
+        # Blocks skipped whole: module header, initial, typedef body, parameter list
+        in_header = in_header or text.startswith("module ")
         if in_header:
             in_header = not text.startswith(");")
             continue
@@ -116,13 +114,11 @@ def candidates(text):
             initial_depth += len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
             in_initial = initial_depth > 0
             continue
-        if text.startswith("typedef") and not text.endswith(";"):
-            in_typedef = True
+        in_typedef = in_typedef or (text.startswith("typedef") and not text.endswith(";"))
         if in_typedef:
             in_typedef = not text.startswith("}")
             continue
-        if text.endswith("#("):
-            in_params = True
+        in_params = in_params or text.endswith("#(")
         if in_params:
             in_params = not text.startswith(")")
             continue
@@ -135,9 +131,8 @@ def candidates(text):
         if re.search(r"\$(error|fatal|display|warning)|begin\s*:\s*g_|^for\b", text):
             continue
         following = next((s.strip() for s in lines[number:] if s.strip()), "")
-        if "$error" in following:
-            continue
-        out.append((number, raw))
+        if "$error" not in following:
+            out.append((number, raw))
     return out
 
 
@@ -151,87 +146,66 @@ def masked(code):
             stack.append(i)
         elif ch in ")]}" and stack:
             start = stack.pop()
-            inner = code[start + 1:i]
-            cast = ch == ")" and code[i + 1:i + 2] == "'"
-            if (ch == "]" and ":" in inner) or cast:
-                for k in range(start, i + 1):
-                    active[k] = False
+            if (ch == "]" and ":" in code[start + 1:i]) or (ch == ")" and code[i + 1:i + 2] == "'"):
+                active[start:i + 1] = [False] * (i + 1 - start)
     # Width of a cast or a sized literal
     for m in re.finditer(r"\b\w+'(?=[sS]?[bBdDhHoO(])", code):
-        for k in range(m.start(), m.end()):
-            active[k] = False
+        active[m.start():m.end()] = [False] * (m.end() - m.start())
     return active
 
 
 def depth_at(code):
     depth, out = 0, []
     for ch in code:
-        if ch in ")]}":
-            depth -= 1
+        depth -= ch in ")]}"
         out.append(depth)
-        if ch in "([{":
-            depth += 1
+        depth += ch in "([{"
     return out
 
 
 def nonblocking_at(code):
     """Index of the non-blocking assignment, if the line has one."""
     depth = depth_at(code)
-    for m in re.finditer(r"(?<![<>=!])<=", code):
-        if depth[m.start()] != 0:
-            continue
-        before = code[:m.start()]
-        if re.search(r"(?<![<>=!])=(?!=)", before) or re.match(r"\s*(assign|return)\b", code):
-            return None
-        return m.start()
-    return None
+    m = next((m for m in re.finditer(r"(?<![<>=!])<=", code) if depth[m.start()] == 0), None)
+    if m is None or re.search(r"(?<![<>=!])=(?!=)", code[:m.start()]) or re.match(r"\s*(assign|return)\b", code):
+        return None
+    return m.start()
 
 
 def first(code, active, pattern, skip=None):
-    for m in re.finditer(pattern, code):
-        if all(active[m.start():m.end()]) and m.start() != skip:
-            return m
-    return None
+    return next((m for m in re.finditer(pattern, code) if all(active[m.start():m.end()]) and m.start() != skip), None)
 
 
 def op_relational(code, active):
     m = first(code, active, r"(?<![<>=!|\-])(==|!=|<=|>=|<|>)(?![<>=])", nonblocking_at(code))
-    if m:
-        flip = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-        return code[:m.start()] + flip[m.group(1)] + code[m.end():]
-    return None
+    flip = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
+    return m and code[:m.start()] + flip[m.group(1)] + code[m.end():]
 
 
 def op_logical(code, active):
     m = first(code, active, r"&&|\|\|")
-    if m:
-        return code[:m.start()] + ("||" if m.group() == "&&" else "&&") + code[m.end():]
-    return None
+    return m and code[:m.start()] + ("||" if m.group() == "&&" else "&&") + code[m.end():]
 
 
 def op_arithmetic(code, active):
     m = first(code, active, r"(?<=[\w)\]])\s*([+-])(?![+\-:=>])")
-    if m:
-        k = m.start(1)
-        return code[:k] + ("-" if code[k] == "+" else "+") + code[k + 1:]
-    return None
+    return m and code[:m.start(1)] + ("-" if m.group(1) == "+" else "+") + code[m.end(1):]
 
 
 def op_constant(code, active):
     sized = r"\b(\d+)'([sS]?)([bBdDhHoO])([0-9a-fA-F_]+)\b"
     for m in re.finditer(sized + r"|(?<![\w'.$])(\d+)(?![\w'.])", code):
-        if m.group(5) is not None:
+        width, sign, base, digits, plain = m.groups()
+        if plain is not None:
             if not active[m.start()]:
                 continue
-            new = str(int(m.group(5)) + 1)
+            new = str(int(plain) + 1)
         else:
-            width, sign, base, digits = m.groups()[:4]
             if not active[m.start() + len(width) + 1]:
                 continue
             radix = {"b": 2, "o": 8, "d": 10, "h": 16}[base.lower()]
             value = (int(digits.replace("_", ""), radix) + 1) % (1 << int(width))
-            text = {2: "{:b}", 8: "{:o}", 10: "{:d}", 16: "{:x}"}[radix].format(value)
-            new = f"{width}'{sign}{base}{text}"
+            new = f"{width}'{sign}{base}" + {2: "{:b}", 8: "{:o}", 10: "{:d}", 16: "{:x}"}[radix].format(value)
         return code[:m.start()] + new + code[m.end():]
     return None
 
@@ -262,30 +236,22 @@ def op_swap(code, active):
     ask = next((i for i, ch in enumerate(code) if ch == "?" and active[i]), None)
     if ask is None:
         return None
-    level = depth[ask]
     colon = end = None
     for i in range(ask + 1, len(code)):
-        if depth[i] < level or (depth[i] == level and code[i] in ";,"):
+        if depth[i] < depth[ask] or (depth[i] == depth[ask] and code[i] in ";,"):
             end = i
             break
-        if depth[i] == level and code[i] == "?":
+        if depth[i] == depth[ask] and code[i] == "?":
             return None
-        if depth[i] == level and code[i] == ":" and colon is None:
+        if depth[i] == depth[ask] and code[i] == ":" and colon is None:
             colon = i
     if colon is None or end is None:
         return None
-    left, right = code[ask + 1:colon].strip(), code[colon + 1:end].strip()
-    return f"{code[:ask + 1]} {right} : {left}{code[end:]}"
+    return f"{code[:ask + 1]} {code[colon + 1:end].strip()} : {code[ask + 1:colon].strip()}{code[end:]}"
 
 
-OPERATORS = [
-    ("relational", op_relational),
-    ("logical", op_logical),
-    ("arithmetic", op_arithmetic),
-    ("constant", op_constant),
-    ("invert", op_invert),
-    ("swap", op_swap),
-]
+OPERATORS = [("relational", op_relational), ("logical", op_logical), ("arithmetic", op_arithmetic),
+             ("constant", op_constant), ("invert", op_invert), ("swap", op_swap)]
 
 
 def mutate(raw):
@@ -295,15 +261,14 @@ def mutate(raw):
     active = masked(code)
     for name, operator in OPERATORS:
         new = operator(code, active)
-        if new is not None and new != code:
+        if new and new != code:
             return name, new + (" //" + comment if comment else "")
     return None, None
 
 
 def random_source(seed, size=1 << 20):
-    blocks = (hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(size // 32))
     handle = tempfile.NamedTemporaryFile(delete=False)
-    handle.write(b"".join(blocks))
+    handle.write(b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(size // 32)))
     handle.close()
     return handle.name
 
@@ -318,25 +283,22 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, default=TABLE,
                         help="table to add to (another path repeats a draw from scratch)")
     args = parser.parse_args()
-    table = args.table
 
     rows = []
-    if table.exists():
-        with table.open() as handle:
+    if args.table.exists():
+        with args.table.open() as handle:
             rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
+    # Rows that left the table are noted in a comment and never drawn again, nor are their numbers
+    notes = args.table.read_text() if rows else ""
     taken = {(row["file"], int(row["line"])) for row in rows}
-    # Rows that left the table are noted in a comment and never drawn again
-    for name, number in re.findall(r"^# .*\b(rtl/\w+\.sv):(\d+)", table.read_text() if rows else "", re.M):
-        taken.add((name, int(number)))
+    taken |= {(name, int(number)) for name, number in re.findall(r"^# .*\b(rtl/\w+\.sv):(\d+)", notes, re.M)}
+    gone = [int(n) for n in re.findall(r"^# M(\d+) left", notes, re.M)]
 
-    files = [f for f in source(args.rev, "cbf_files.f").split() if f.endswith(".sv")]
     pool = {"control": [], "datapath": []}
-    for name in files:
-        cls, test = unit_of(name)
-        if cls is None:
-            continue
-        for number, raw in candidates(source(args.rev, name)):
-            pool[cls].append(f"{name}:{number}")
+    for name in source(args.rev, "cbf_files.f").split():
+        cls = unit_of(name)[0]
+        if name.endswith(".sv") and cls:
+            pool[cls] += [f"{name}:{number}" for number, _ in candidates(source(args.rev, name))]
 
     random_file = random_source(args.seed)
     added = []
@@ -355,26 +317,22 @@ def main():
             if operator is None:
                 continue
             count += 1
-            added.append({
-                "class": cls, "file": f"rtl/{name}", "line": number, "operator": operator,
-                "old": raw.strip(), "new": new.strip(), "test": unit_of(name)[1],
-                "result": "not run", "waiver": "",
-            })
+            added.append({"class": cls, "file": f"rtl/{name}", "line": number, "operator": operator,
+                          "old": raw.strip(), "new": new.strip(), "test": unit_of(name)[1],
+                          "result": "not run", "waiver": ""})
     pathlib.Path(random_file).unlink()
 
-    # Numbers of rows that left are not given out again
-    gone = re.findall(r"^# M(\d+) left", table.read_text() if rows else "", re.M)
-    next_id = 1 + max([int(row["id"][1:]) for row in rows] + [int(n) for n in gone], default=0)
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + gone, default=0)
     for offset, row in enumerate(added):
         row["id"] = f"M{next_id + offset:02d}"
     commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", args.rev],
                             capture_output=True, text=True, check=True).stdout.strip()
-    note = (f"# Rows {added[0]['id']} to {added[-1]['id']}: draw.py --seed \"{args.seed}\" "
-            f"--per-class {args.per_class}{' --only ' + args.only if args.only else ''}, on the RTL of commit {commit}\n")
-    handle = sys.stdout if args.dry_run else table.open("a")
+    handle = sys.stdout if args.dry_run else args.table.open("a")
     if not rows:
         handle.write(HEADER)
-    handle.write(note)
+    handle.write(f"# Rows {added[0]['id']} to {added[-1]['id']}: draw.py --seed \"{args.seed}\" "
+                 f"--per-class {args.per_class}{' --only ' + args.only if args.only else ''}, "
+                 f"on the RTL of commit {commit}\n")
     writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
     if not rows:
         writer.writeheader()
