@@ -62,8 +62,8 @@ test:
 test-full:
 	@bash dv/run_tests.sh -f $(BUILD) $(TOP_NAMES)
 
-# The image-quality ratio is a listed known failure: the budget exits 3 when only the
-# ratio is missed, and anything else still fails.
+# The budget exits 3 when only the image ratio is missed, which passes only while
+# accuracy is listed in dv/known_failures.txt; anything else fails.
 accuracy:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/accuracy
 	@$(PYTHON) dv/accuracy/budget.py; rc=$$?; \
