@@ -80,9 +80,10 @@ done | sort -k1,1nr -k2 | cut -d' ' -f2)
 
 # Cost of a job in cores and gigabytes. The full-size top level is the longest
 # build, so it gets more cores. A full-size build holds about 3 GB, and one with the
-# whole interpolation array (the top level and the datapath) about 11 GB.
+# whole interpolation array (the top level, the datapath and the array's own test)
+# up to 14 GB, with compiler processes of nearly 5 GB each.
 full_memory=${TEST_FULL_BUILD_GB:-3}
-array_memory=${TEST_ARRAY_BUILD_GB:-11}
+array_memory=${TEST_ARRAY_BUILD_GB:-14}
 jobs_of() {
   if [[ $1 == */full/top/* ]]; then
     echo $((cores > 4 ? cores / 2 : 2))
@@ -92,7 +93,7 @@ jobs_of() {
 }
 build_cost() {
   case $1 in
-    */full/top/* | */full/datapath/*) echo "$(jobs_of "$1") $array_memory" ;;
+    */full/top/* | */full/datapath/* | */full/interp_slice/*) echo "$(jobs_of "$1") $array_memory" ;;
     */full/*) echo "$(jobs_of "$1") $full_memory" ;;
     *) echo "$(jobs_of "$1") 1" ;;
   esac
