@@ -35,14 +35,14 @@ endef
 # The harness's own test with the netlist in place of the RTL. Specify blocks are off,
 # so the cells switch at once, as the RTL does.
 gate-sim:
-	$(call gate_inputs,$(GATE_CELLS) $(GATE_FILES) dv/unit/$(GATE_TEST)/files.f)
+	$(call gate_inputs,$(GATE_CELLS) $(GATE_FILES) dv/unit/$(GATE_TEST)/$(GATE_TEST).cpp)
 	@mkdir -p $(GATE_DIR)/sim
 	@log=$(GATE_DIR)/sim/$(GATE_TEST).$(GATE_SEED).log; \
 	echo "gate-sim $(GATE_TEST) seed $(GATE_SEED) (log $$log)"; \
-	if $(POPPY) sim --timescale 1ps/1ps -F $(GATE_FILES) -F dv/unit/$(GATE_TEST)/files.f \
+	if $(POPPY) sim --timescale 1ps/1ps -F $(GATE_FILES) dv/top/tb_top_harness.sv \
 	    $(GATE_NETLIST) $(GATE_CELLS) -nospecify --c-include $(abspath dv/model) \
-	    $(wildcard dv/unit/$(GATE_TEST)/*.cpp) $(MODEL_SRC) \
-	    --top tb_$(GATE_TEST) --seed $(GATE_SEED) +seed=$(GATE_SEED) > $$log 2>&1 \
+	    dv/top/harness.cpp dv/unit/$(GATE_TEST)/$(GATE_TEST).cpp $(MODEL_SRC) \
+	    --top tb_top_harness --seed $(GATE_SEED) +seed=$(GATE_SEED) > $$log 2>&1 \
 	  && grep -q "^$(GATE_TEST): PASS" $$log; then \
 	  grep "^$(GATE_TEST): PASS" $$log; \
 	else tail -30 $$log; echo "gate-sim: FAIL (log $$log)"; exit 1; fi

@@ -38,8 +38,8 @@ sim2:
 	@set -e; for t in $(SIM2_TESTS); do \
 	  dir=$(abspath $(BUILD))/sim2/$$t; mkdir -p $$dir; \
 	  $(POPPY) verilate --binary --assert --timing -Wno-fatal -O2 -CFLAGS "-O1 -std=c++17 -I$(abspath dv/model)" \
-	    -j $(JOBS) -Mdir $$dir -o Vtb --top-module tb_$$t -F $(RTL_SMALL) -F $(SIM_MODELS) \
-	    -F dv/unit/$$t/files.f $$(ls dv/unit/$$t/*.cpp) $(MODEL_SRC) > $$dir/build.log 2>&1 \
+	    -j $(JOBS) -Mdir $$dir -o Vtb --top-module tb_top_harness -F $(RTL_SMALL) -F $(SIM_MODELS) \
+	    dv/top/tb_top_harness.sv dv/top/harness.cpp dv/unit/$$t/$$t.cpp $(MODEL_SRC) > $$dir/build.log 2>&1 \
 	    || { tail -20 $$dir/build.log; exit 1; }; \
 	  $$dir/Vtb +seed=1 > $$dir/run.log 2>&1 || { tail -20 $$dir/run.log; exit 1; }; \
 	  grep "$$t:" $$dir/run.log | tail -1; \
