@@ -44,7 +44,7 @@ BENCH_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/cover/* dv/sim_models/* dv/model/*.
 all: lint test elab
 
 help:
-	@echo "targets: lint test test-full elab accuracy coverage formal mutants unit-NAME (SIZE=full|small) clean"
+	@echo "targets: lint test test-full elab accuracy accuracy-rtl coverage formal mutants unit-NAME (SIZE=full|small) clean"
 
 # Lint: Verilator and slang on each shipped build
 lint:

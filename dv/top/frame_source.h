@@ -5,6 +5,7 @@
 #include <cmath>
 #include <deque>
 #include <functional>
+#include <memory>
 #include <vector>
 
 #include "common.h"
@@ -18,6 +19,8 @@ struct Waveform {
   double cycles = 0.25;   // tone frequency in cycles per sample
   int spikes = 0;         // full-scale samples per acquisition and channel, on average per 1,000
   int zero_from = -1;     // rows from here on are 0 on every channel (when not negative)
+  // When set, samples come from this table (row * channels + channel) in place of the tone
+  std::shared_ptr<const std::vector<int16_t>> table;
 };
 
 // One piece of the frame plan
@@ -107,7 +110,11 @@ class FrameSource {
 
  private:
   void fill_samples(const Segment& s, int row) {
-    for (int c = 0; c < num_channels_; c++) data_[size_t(c)] = sample(s.wave, s.seed, row, c);
+    const std::vector<int16_t>* table = s.wave.table.get();
+    for (int c = 0; c < num_channels_; c++) {
+      size_t i = size_t(row) * size_t(num_channels_) + size_t(c);
+      data_[size_t(c)] = table ? (i < table->size() ? (*table)[i] : 0) : sample(s.wave, s.seed, row, c);
+    }
   }
 
   void fill_garbage() {

@@ -103,6 +103,7 @@ class Harness : public AxiPort::Hooks {
   AxiPort& rf() { return rf_; }
   AxiPort& img() { return img_; }
   ApbDriver& apb() { return apb_; }
+  const cbf::Memory& dram() const { return dram_; }
   FrameSource& frames() { return frames_; }
   Log& log() { return log_; }
   Rng& rng() { return rng_; }
