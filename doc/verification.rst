@@ -318,6 +318,11 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
    * - ``top_disarm``
      - small
      - ``CTRL.DISARM`` while arming, in mid-acquisition and between acquisitions
+   * - ``top_disarm_arming``
+     - small
+     - ``CTRL.DISARM`` while arming with no start in between: an empty epoch, starts
+       right after ``STATUS`` shows the arming over taken by no epoch, and the next
+       descriptor starting the epoch after at number 0
    * - ``top_epochs``
      - small
      - three armings in a row while the first epoch's ensembles wait, each epoch with
@@ -330,5 +335,6 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
      - each reset alone in mid-traffic, re-arming, a bit-exact ensemble after each,
        and accesses in the first cycle after each reset
 
-The coverage run leaves out the full-size builds of ``datapath``, ``top_compound``
-and ``top_single`` to save time, and every other test runs at its sizes and seeds.
+The coverage run leaves out the full-size builds of ``datapath``, ``interp_slice``,
+``top_single``, ``top_compound`` and ``top_stream`` to save time, and every other
+test runs at its sizes and seeds.
