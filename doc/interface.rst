@@ -664,6 +664,16 @@ register is ignored without error. Reserved bits read 0.
      - RO
      - 0
      - idle cycles waiting for an output band buffer
+   * - 0x0A8
+     - ``PERF_STALL_DELAY``
+     - RO
+     - 0
+     - idle cycles waiting for a delay table
+   * - 0x0AC
+     - ``PERF_IDLE``
+     - RO
+     - 0
+     - idle cycles with nothing to do
    * - 0x100 + 4c
      - ``OFFSET[c]``
      - RW
@@ -692,6 +702,52 @@ shadowed: a write changes only the register and takes effect at the next
 ``CTRL.ARM``. The ring bases and sizes must be written only while ``CTRL.ENABLE`` is
 0 and capture is disarmed. In the reduced build ``OFFSET`` has 16 entries and
 ``MASK`` one word.
+
+Cycle accounting
+~~~~~~~~~~~~~~~~
+
+Every cycle counted by ``PERF_CYCLES`` is also counted by exactly one of six
+counters. It is busy (``PERF_BUSY``) when a band is in the array. Otherwise it goes
+to the first idle cause in the table below that holds. The order runs from the
+array's output back to capture, because a wait nearer the array holds the next band
+whatever arrives behind it. For example, a band whose rows have not landed and for
+which no output buffer is free counts under ``PERF_STALL_OUT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Counter
+     - The array is empty and
+   * - 1
+     - ``PERF_STALL_OUT``
+     - the next band produces output and no output band buffer is free
+   * - 2
+     - ``PERF_STALL_DELAY``
+     - the next band's delay table is not complete, or the next band is still being
+       set up, which covers the walk of its ensemble, its row range and its
+       hand-over to the delay generator
+   * - 3
+     - ``PERF_STALL_ROWS``
+     - the next band's RF rows have not all landed
+   * - 4
+     - ``PERF_STARVED``
+     - no band is pending and the next ensemble, whose acquisitions have all
+       started, waits for one of them to complete
+   * - 5
+     - ``PERF_IDLE``
+     - none of the above, for example with no descriptor queued, with one whose
+       acquisitions have not all started, while the acquisitions of the next
+       ensemble are looked up and all are complete, or while the last bands drain to
+       the image port
+
+The causes are taken where bands are issued and delayed by the two cycles from issue
+to the array. ``PERF_CYCLES`` and the six counters follow ``CTRL.ENABLE`` one cycle
+late and together, so a read set up two or more cycles after the access phase of the
+write that clears ``CTRL.ENABLE`` returns final counts. ``PERF_BUSY``,
+``PERF_STARVED``, ``PERF_STALL_ROWS``, ``PERF_STALL_DELAY``, ``PERF_STALL_OUT`` and
+``PERF_IDLE`` then add up to ``PERF_CYCLES`` modulo 2^32. While the block is enabled
+the seven reads are taken in different cycles and the sum is only approximate.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

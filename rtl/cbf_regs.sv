@@ -66,7 +66,9 @@ module cbf_regs
     input  logic                           i_perf_starved,
     input  logic                           i_perf_angles,
     input  logic                           i_perf_stall_rows,
+    input  logic                           i_perf_stall_delay,
     input  logic                           i_perf_stall_out,
+    input  logic                           i_perf_idle,
     // Ring configuration
     output addr_t                          o_acq_base,
     output addr_t                          o_desc_base,
@@ -119,7 +121,7 @@ module cbf_regs
   };
 
   // Counters, in address order
-  localparam int NUM_COUNTERS = 16;
+  localparam int NUM_COUNTERS = 18;
   localparam int CNT_CAPTURED = 0;
   localparam int CNT_DROP_RING = 1;
   localparam int CNT_DROP_FIFO = 2;
@@ -136,6 +138,8 @@ module cbf_regs
   localparam int PERF_ANGLES = 13;
   localparam int PERF_STALL_ROWS = 14;
   localparam int PERF_STALL_OUT = 15;
+  localparam int PERF_STALL_DELAY = 16;
+  localparam int PERF_IDLE = 17;
   localparam int NUM_EVENT_COUNTERS = PERF_CYCLES;
 
   typedef logic [WORD_W-1:0] word_t;
@@ -271,6 +275,8 @@ module cbf_regs
   logic        [                   EPOCH_W-1:0]               epoch_r;
 
   // Counters
+  logic                                                       perf_enable_r;
+  logic        [                           5:0]               perf_causes;
   counter_t    [              NUM_COUNTERS-1:0]               counter_r;
   count_t      [              NUM_COUNTERS-1:0]               counter_inc;
   logic        [                APB_DATA_W-1:0]               status_value;
@@ -601,12 +607,34 @@ module cbf_regs
   assign counter_inc[CNT_OUT_SAT]     = i_cnt_out_sat;
   assign counter_inc[CNT_ENSEMBLES]   = count_t'(i_cnt_ensembles);
   assign counter_inc[CNT_ABORTED]     = count_t'(i_cnt_aborted);
-  assign counter_inc[PERF_CYCLES]     = count_t'(enable_r);
-  assign counter_inc[PERF_BUSY]       = count_t'(i_perf_busy);
-  assign counter_inc[PERF_STARVED]    = count_t'(i_perf_starved);
   assign counter_inc[PERF_ANGLES]     = count_t'(i_perf_angles);
-  assign counter_inc[PERF_STALL_ROWS] = count_t'(i_perf_stall_rows);
-  assign counter_inc[PERF_STALL_OUT]  = count_t'(i_perf_stall_out);
+
+  // Delay the enable by the register stage of the scheduler's cycle events, so that
+  // the cycle count and the six causes cover the same cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      perf_enable_r <= 1'b0;
+    end else begin
+      perf_enable_r <= enable_r;
+    end
+  end
+
+  assign perf_causes = {
+    i_perf_idle,
+    i_perf_stall_out,
+    i_perf_stall_delay,
+    i_perf_stall_rows,
+    i_perf_starved,
+    i_perf_busy
+  } & {6{perf_enable_r}};
+
+  assign counter_inc[PERF_CYCLES] = count_t'(perf_enable_r);
+  assign counter_inc[PERF_BUSY] = count_t'(perf_causes[0]);
+  assign counter_inc[PERF_STARVED] = count_t'(perf_causes[1]);
+  assign counter_inc[PERF_STALL_ROWS] = count_t'(perf_causes[2]);
+  assign counter_inc[PERF_STALL_DELAY] = count_t'(perf_causes[3]);
+  assign counter_inc[PERF_STALL_OUT] = count_t'(perf_causes[4]);
+  assign counter_inc[PERF_IDLE] = count_t'(perf_causes[5]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -675,5 +703,12 @@ module cbf_regs
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r))
   else $error("interrupt level differs from the enabled status");
+
+  // Cycle accounting: one busy or idle cause with every counted cycle, none without
+  a_perf_one_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      perf_causes
+  ) == int'(counter_inc[PERF_CYCLES][0]))
+  else $error("cycle counted without exactly one busy or idle cause");
 
 endmodule

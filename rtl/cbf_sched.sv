@@ -89,13 +89,27 @@ module cbf_sched
     input  logic  [          1:0] i_rf_rresp,
     input  logic                  i_rf_rlast,
 
-    // Performance events, one cycle each
+    // Performance events, one cycle each. Exactly one of busy and the five idle
+    // causes is asserted in every cycle.
     output logic o_perf_busy,
     output logic o_perf_starved,
     output logic o_perf_stall_rows,
+    output logic o_perf_stall_delay,
     output logic o_perf_stall_out,
+    output logic o_perf_idle,
     output logic o_perf_angle
 );
+
+  // The datapath's busy follows a band's issue by this many cycles
+  localparam int ISSUE_TO_ARRAY = 2;
+
+  typedef enum logic [2:0] {
+    CAUSE_IDLE,
+    CAUSE_STARVED,
+    CAUSE_ROWS,
+    CAUSE_DELAY,
+    CAUSE_OUT
+  } cause_e;
 
   // Ensemble state shared by the stages
   ens_ctx_t [ NUM_CTX-1:0] ctx;
@@ -351,6 +365,7 @@ module cbf_sched
   tag_t  abort_again_tag;
   logic  angle_done;
   logic  wait_rows;
+  logic  wait_table;
   logic  wait_credit;
   logic  band_idle;
 
@@ -394,6 +409,7 @@ module cbf_sched
       .o_abort_again_tag   (abort_again_tag),
       .o_angle_done        (angle_done),
       .o_wait_rows         (wait_rows),
+      .o_wait_table        (wait_table),
       .o_wait_credit       (wait_credit),
       .o_idle              (band_idle)
   );
@@ -435,20 +451,75 @@ module cbf_sched
       .o_done             (o_done)
   );
 
-  // Performance events
+  // Ensembles accepted whose last pass has not reached the band stage
+  logic [NUM_CTX-1:0] walking_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_perf_busy       <= 1'b0;
-      o_perf_starved    <= 1'b0;
-      o_perf_stall_rows <= 1'b0;
-      o_perf_stall_out  <= 1'b0;
-      o_perf_angle      <= 1'b0;
+      walking_r <= '0;
     end else begin
-      o_perf_busy       <= i_dp_busy;
-      o_perf_stall_rows <= !i_dp_busy && wait_rows;
-      o_perf_stall_out  <= !i_dp_busy && wait_credit;
-      o_perf_starved    <= !i_dp_busy && band_idle && front_waiting;
-      o_perf_angle      <= angle_done;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (accept_valid && accept_run && accept_ctx == ctx_t'(c)) begin
+          walking_r[c] <= 1'b1;
+        end else if (seg_valid && seg_ready && seg.seg.final_seg && seg.seg.ctx == ctx_t'(c)) begin
+          walking_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Idle cause at the issue point, the wait nearest the array first. A band still
+  // being set up counts as waiting for its delay table.
+  cause_e cause;
+
+  always_comb begin
+    if (wait_credit) begin
+      cause = CAUSE_OUT;
+    end else if (wait_table || (band_idle && walking_r != '0)) begin
+      cause = CAUSE_DELAY;
+    end else if (wait_rows) begin
+      cause = CAUSE_ROWS;
+    end else if (front_waiting) begin
+      cause = CAUSE_STARVED;
+    end else begin
+      cause = CAUSE_IDLE;
+    end
+  end
+
+  // Delay the cause to the cycle in which a band issued now would reach the array,
+  // because the issue cycle and the one after it are not yet counted busy
+  cause_e [ISSUE_TO_ARRAY-1:0] cause_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cause_r <= {ISSUE_TO_ARRAY{CAUSE_IDLE}};
+    end else begin
+      cause_r <= {cause_r[ISSUE_TO_ARRAY-2:0], cause};
+    end
+  end
+
+  // Performance events
+  cause_e array_cause;
+
+  assign array_cause = cause_r[ISSUE_TO_ARRAY-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_perf_busy        <= 1'b0;
+      o_perf_starved     <= 1'b0;
+      o_perf_stall_rows  <= 1'b0;
+      o_perf_stall_delay <= 1'b0;
+      o_perf_stall_out   <= 1'b0;
+      o_perf_idle        <= 1'b1;
+      o_perf_angle       <= 1'b0;
+    end else begin
+      o_perf_busy        <= i_dp_busy;
+      o_perf_starved     <= !i_dp_busy && array_cause == CAUSE_STARVED;
+      o_perf_stall_rows  <= !i_dp_busy && array_cause == CAUSE_ROWS;
+      o_perf_stall_delay <= !i_dp_busy && array_cause == CAUSE_DELAY;
+      o_perf_stall_out   <= !i_dp_busy && array_cause == CAUSE_OUT;
+      o_perf_idle        <= !i_dp_busy && array_cause == CAUSE_IDLE;
+      o_perf_angle       <= angle_done;
     end
   end
 
@@ -464,5 +535,23 @@ module cbf_sched
 
   // Every landed beat carries a tag with a read outstanding
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid |-> tag_busy[beat_tag]);
+
+  // An issued band is in the array when the cause pipeline expects it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_dp_issue |-> ##ISSUE_TO_ARRAY i_dp_busy);
+
+  // Busy or exactly one idle cause
+  logic [5:0] cycle_events;
+
+  assign cycle_events = {
+    o_perf_busy,
+    o_perf_starved,
+    o_perf_stall_rows,
+    o_perf_stall_delay,
+    o_perf_stall_out,
+    o_perf_idle
+  };
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(cycle_events));
 
 endmodule

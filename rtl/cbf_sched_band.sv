@@ -67,6 +67,7 @@ module cbf_sched_band
     // Progress
     output logic o_angle_done,
     output logic o_wait_rows,
+    output logic o_wait_table,
     output logic o_wait_credit,
     output logic o_idle
 );
@@ -460,7 +461,8 @@ module cbf_sched_band
   assign o_abort_again_tag = iq_head.tag;
   assign o_angle_done = issue && !head_aborted && iq_head.angle_end;
   assign o_wait_rows = iq_valid && !rows_ok;
-  assign o_wait_credit = iq_valid && rows_ok && !credit_ok;
+  assign o_wait_table = iq_valid ? !i_issue_ready : !o_idle;
+  assign o_wait_credit = iq_valid && !credit_ok;
   assign o_idle = !queued_valid && !pass_valid_r && !info_valid && !prep_valid_r && !iq_valid;
 
   // Assertions

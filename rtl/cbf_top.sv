@@ -277,7 +277,9 @@ module cbf_top
   logic                                      perf_busy;
   logic                                      perf_starved;
   logic                                      perf_stall_rows;
+  logic                                      perf_stall_delay;
   logic                                      perf_stall_out;
+  logic                                      perf_idle;
   logic                                      perf_angle;
 
   cbf_regs #(
@@ -327,7 +329,9 @@ module cbf_top
       .i_perf_starved   (perf_starved),
       .i_perf_angles    (perf_angle),
       .i_perf_stall_rows(perf_stall_rows),
+      .i_perf_stall_delay(perf_stall_delay),
       .i_perf_stall_out (perf_stall_out),
+      .i_perf_idle      (perf_idle),
       .o_acq_base       (acq_base),
       .o_desc_base      (desc_base),
       .o_desc_size      (desc_size),
@@ -685,7 +689,9 @@ module cbf_top
       .o_perf_busy           (perf_busy),
       .o_perf_starved        (perf_starved),
       .o_perf_stall_rows     (perf_stall_rows),
+      .o_perf_stall_delay    (perf_stall_delay),
       .o_perf_stall_out      (perf_stall_out),
+      .o_perf_idle           (perf_idle),
       .o_perf_angle          (perf_angle)
   );
 

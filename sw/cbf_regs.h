@@ -48,6 +48,8 @@
 #define CBF_REG_PERF_ANGLES 0x09Cu
 #define CBF_REG_PERF_STALL_ROWS 0x0A0u
 #define CBF_REG_PERF_STALL_OUT 0x0A4u
+#define CBF_REG_PERF_STALL_DELAY 0x0A8u
+#define CBF_REG_PERF_IDLE 0x0ACu
 #define CBF_REG_OFFSET(channel) (0x100u + 4u * (unsigned)(channel))
 #define CBF_REG_MASK(word) (0x300u + 4u * (unsigned)(word))
 #define CBF_REG_EQ_COEF(index) (0x310u + 4u * (unsigned)(index))

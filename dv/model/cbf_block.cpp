@@ -305,7 +305,7 @@ bool Block::mapped(uint32_t a) const {
   if (a <= reg::kDescTail) return a != 0x01C && a != 0x03C;
   if (a >= reg::kCplBaseLow && a <= reg::kCplTail) return true;
   if (a >= reg::kCntCaptured && a <= reg::kCntAborted) return true;
-  if (a >= reg::kPerfCycles && a <= reg::kPerfStallOut) return true;
+  if (a >= reg::kPerfCycles && a <= reg::kPerfIdle) return true;
   if (a >= reg::kOffset && a < reg::kOffset + 4u * num_channels_) return true;
   if (a >= reg::kMask && a < reg::kMask + 4u * mask_words) return true;
   if (a >= reg::kEqCoef && a <= reg::kEqCoef + 8) return true;
@@ -324,7 +324,7 @@ bool Block::writable(uint32_t a) const {
     default:
       break;
   }
-  if (a >= reg::kCntCaptured && a <= reg::kPerfStallOut) return false;
+  if (a >= reg::kCntCaptured && a <= reg::kPerfIdle) return false;
   return true;
 }
 

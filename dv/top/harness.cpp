@@ -956,7 +956,8 @@ void Harness::summary() {
 Perf read_perf(Harness& h) {
   using namespace cbf::reg;
   return Perf{h.read(kPerfCycles, false), h.read(kPerfBusy, false), h.read(kPerfStarved, false),
-              h.read(kPerfAngles, false), h.read(kPerfStallRows, false), h.read(kPerfStallOut, false)};
+              h.read(kPerfAngles, false), h.read(kPerfStallRows, false), h.read(kPerfStallOut, false),
+              h.read(kPerfStallDelay, false), h.read(kPerfIdle, false)};
 }
 
 cbf::EnsembleParams default_params(int num_angles, uint64_t image_base) {

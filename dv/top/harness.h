@@ -266,7 +266,7 @@ const std::string& coefficient_file();
 
 // Performance counters, read without checking against the model
 struct Perf {
-  uint32_t cycles, busy, starved, angles, stall_rows, stall_out;
+  uint32_t cycles, busy, starved, angles, stall_rows, stall_out, stall_delay, idle;
 };
 Perf read_perf(Harness& h);
 

@@ -109,7 +109,7 @@ void test_registers() {
   CHECK_EQ(b.apb_read(0x001).data, 0xCBF00200u);
 
   // unmapped: error and zero, also for writes
-  for (uint32_t a : {0x01Cu, 0x03Cu, 0x054u, 0x088u, 0x0A8u, 0x0FCu, 0x31Cu, 0x820u, 0xFFCu}) {
+  for (uint32_t a : {0x01Cu, 0x03Cu, 0x054u, 0x088u, 0x0B0u, 0x0FCu, 0x31Cu, 0x820u, 0xFFCu}) {
     RegisterRead r = b.apb_read(a);
     CHECK(r.slverr);
     CHECK_EQ(r.data, 0);

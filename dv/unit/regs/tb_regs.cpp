@@ -20,8 +20,11 @@
 namespace {
 
 constexpr int kMaxErrors = 20;
-constexpr int kNumCounters = 16;
+constexpr int kNumCounters = 18;
 constexpr int kPerfCycles = 10;
+constexpr int kNumCauses = 6;
+// Busy and the idle causes, of which exactly one counts with every counted cycle
+constexpr int kCauseCounters[kNumCauses] = {11, 12, 14, 16, 15, 17};
 constexpr int kIrqBits = 5;
 constexpr int kNumCoefs = CBF_INTERP_SETS * CBF_INTERP_TAPS;
 constexpr uint32_t kAcqLengthReset = 2560;
@@ -62,6 +65,8 @@ static_assert(CBF_REG_PERF_STARVED == cbf::reg::kPerfStarved, "PERF_STARVED");
 static_assert(CBF_REG_PERF_ANGLES == cbf::reg::kPerfAngles, "PERF_ANGLES");
 static_assert(CBF_REG_PERF_STALL_ROWS == cbf::reg::kPerfStallRows, "PERF_STALL_ROWS");
 static_assert(CBF_REG_PERF_STALL_OUT == cbf::reg::kPerfStallOut, "PERF_STALL_OUT");
+static_assert(CBF_REG_PERF_STALL_DELAY == cbf::reg::kPerfStallDelay, "PERF_STALL_DELAY");
+static_assert(CBF_REG_PERF_IDLE == cbf::reg::kPerfIdle, "PERF_IDLE");
 static_assert(CBF_REG_OFFSET(0) == cbf::reg::kOffset, "OFFSET");
 static_assert(CBF_REG_MASK(0) == cbf::reg::kMask, "MASK");
 static_assert(CBF_REG_EQ_COEF(0) == cbf::reg::kEqCoef, "EQ_COEF");
@@ -103,7 +108,7 @@ const uint32_t kCounterAddr[kNumCounters] = {
     CBF_REG_CNT_CAPTURE_SAT, CBF_REG_CNT_OUT_SAT,        CBF_REG_CNT_ENSEMBLES,
     CBF_REG_CNT_ABORTED,     CBF_REG_PERF_CYCLES,        CBF_REG_PERF_BUSY,
     CBF_REG_PERF_STARVED,    CBF_REG_PERF_ANGLES,        CBF_REG_PERF_STALL_ROWS,
-    CBF_REG_PERF_STALL_OUT};
+    CBF_REG_PERF_STALL_OUT,  CBF_REG_PERF_STALL_DELAY,   CBF_REG_PERF_IDLE};
 
 enum Cover {
   kCovRead,
@@ -132,6 +137,8 @@ enum Cover {
   kCovIrqHigh,
   kCovBlockRead,
   kCovBlockEpoch,
+  kCovCauseSplit,
+  kCovNewCauses,
   kCount
 };
 
@@ -162,6 +169,8 @@ const char* const kCoverName[kCount] = {
     "cycles with the interrupt high",
     "reads checked against the block model",
     "epoch numbers checked against the block model",
+    "cycle splits read back with the counters stopped",
+    "nonzero PERF_STALL_DELAY and PERF_IDLE reads",
 };
 
 struct Pending {
@@ -170,6 +179,7 @@ struct Pending {
   uint32_t addr = 0;
   uint32_t data = 0;
   bool slverr = false;
+  long cycle = 0;
 };
 
 // What the design shows in one cycle, and what it is given
@@ -209,6 +219,13 @@ struct Checker {
   uint32_t eq[3] = {1024, 0, 0};
   uint32_t interp[kNumCoefs] = {};
   uint32_t counter[kNumCounters] = {};
+  // PERF_CYCLES and the causes count one cycle behind CTRL.ENABLE
+  uint32_t perf_enable = 0;
+  // First cycle from which the cycle counters hold still, or -1 while they run
+  long frozen_since = -1;
+  // Last read of PERF_CYCLES and of each cause: value and setup cycle
+  uint32_t split_value[kNumCounters] = {};
+  long split_cycle[kNumCounters] = {};
   uint32_t epoch = 0;
   bool arm_wait = false;
   // The block model has no engine here, so it cannot know when the sets are held; its
@@ -248,6 +265,9 @@ struct Checker {
     eq[1] = eq[2] = 0;
     std::fill(std::begin(interp), std::end(interp), 0u);
     std::fill(std::begin(counter), std::end(counter), 0u);
+    perf_enable = 0;
+    frozen_since = -1;
+    std::fill(std::begin(split_cycle), std::end(split_cycle), -1L);
     epoch = 0;
     arm_wait = false;
     block_epoch_valid = true;
@@ -256,6 +276,39 @@ struct Checker {
     ready = false;
     pending = Pending{};
     block_ctrl_due = false;
+  }
+
+  static bool is_cause(int k) {
+    for (int j : kCauseCounters) {
+      if (j == k) return true;
+    }
+    return false;
+  }
+
+  // What counter k adds at the coming clock edge
+  uint32_t increment(int k, const Cycle& c) const {
+    if (k == kPerfCycles) return perf_enable;
+    if (is_cause(k)) return perf_enable ? c.inc[k] : 0u;
+    return c.inc[k];
+  }
+
+  // A read of PERF_CYCLES or a cause; once all seven were read with the counters
+  // stopped, the causes must add up to the cycles
+  void split_read(int k, uint32_t value, long setup_cycle) {
+    split_value[k] = value;
+    split_cycle[k] = setup_cycle;
+    if ((k == 16 || k == 17) && value != 0) cover[kCovNewCauses]++;
+    if (frozen_since < 0 || split_cycle[kPerfCycles] < frozen_since) return;
+    uint32_t sum = 0;
+    for (int j : kCauseCounters) {
+      if (split_cycle[j] < frozen_since) return;
+      sum += split_value[j];
+    }
+    if (sum != split_value[kPerfCycles]) {
+      error("busy and idle causes read back as %u in all, PERF_CYCLES as %u", sum, split_value[kPerfCycles]);
+    }
+    cover[kCovCauseSplit]++;
+    std::fill(std::begin(split_cycle), std::end(split_cycle), -1L);
   }
 
   static int counter_index(uint32_t a) {
@@ -504,14 +557,13 @@ struct Checker {
     pending.addr = a;
     pending.slverr = !mapped(a);
     pending.data = pending.slverr ? 0u : read(a, c);
+    pending.cycle = cycle;
     if (last_access) cover[kCovBackToBack]++;
     else cover[kCovAfterGap]++;
     if ((c.paddr & 3u) != 0 && !pending.slverr) cover[kCovLowAddressBits]++;
     if (!ready) cover[kCovFirstCycleAfterReset]++;
     int k = counter_index(a);
-    if (!c.pwrite && k >= 0 && (c.inc[k] != 0 || (k == kPerfCycles && enable))) {
-      cover[kCovIncrementRead]++;
-    }
+    if (!c.pwrite && k >= 0 && increment(k, c) != 0) cover[kCovIncrementRead]++;
 
     // Block model: decode of every address, values of the plain registers, epoch number
     cbf::RegisterRead b = block->apb_read(c.paddr);
@@ -546,6 +598,8 @@ struct Checker {
       std::snprintf(name, sizeof name, "PRDATA of 0x%03x", pending.addr);
       expect(name, c.prdata, pending.data);
       cover[pending.slverr ? kCovUnmappedRead : kCovRead]++;
+      int k = counter_index(pending.addr);
+      if (k == kPerfCycles || is_cause(k)) split_read(k, c.prdata, pending.cycle);
     }
   }
 
@@ -644,11 +698,19 @@ struct Checker {
     }
     if (clear & c.irq_set) cover[kCovSetClearSame]++;
     irq_status = (irq_status & ~clear) | (c.irq_set & CBF_IRQ_ALL_MASK);
+    int causes = 0;
+    for (int k : kCauseCounters) causes += c.inc[k] != 0 ? 1 : 0;
+    if (causes != 1) error("testbench drove %d busy and idle causes in one cycle", causes);
     for (int k = 0; k < kNumCounters; k++) {
-      uint32_t inc = k == kPerfCycles ? enable_now : c.inc[k];
-      uint32_t next = counter[k] + inc;
+      uint32_t next = counter[k] + increment(k, c);
       if (next < counter[k]) cover[kCovWrap]++;
       counter[k] = next;
+    }
+    perf_enable = enable_now;
+    if (perf_enable) {
+      frozen_since = -1;
+    } else if (frozen_since < 0) {
+      frozen_since = cycle + 1;
     }
     arm = next_arm;
     disarm = next_disarm;

@@ -9,14 +9,19 @@ module tb_regs;
   localparam int RING_W = 16;
   localparam int MASK_WORDS = (NC + 31) / 32;
   localparam int NUM_COEFS = COEF_SETS * NUM_TAPS;
-  localparam int NUM_COUNTERS = 16;
+  localparam int NUM_COUNTERS = 18;
   localparam int PERF_CYCLES = 10;
   localparam int CLOCK_HALF = 1042;
   localparam int WRAP_CYCLES = 65600;
   localparam int TIMEOUT_CYCLES = 400000;
 
   // Counters fed by a one-bit pulse; the others take a count
-  localparam logic [NUM_COUNTERS-1:0] PULSE_COUNTER = 16'b1111_1111_0000_1001;
+  localparam logic [NUM_COUNTERS-1:0] PULSE_COUNTER = 18'b11_1111_1111_0000_1001;
+
+  // Busy and the idle causes, of which the scheduler asserts exactly one per cycle
+  localparam logic [NUM_COUNTERS-1:0] CAUSE_COUNTER = 18'b11_1101_1000_0000_0000;
+  localparam int NUM_CAUSES = 6;
+  localparam int CAUSE_INDEX[NUM_CAUSES] = '{11, 12, 14, 16, 15, 17};
 
   // Register model and checker
   import "DPI-C" function void regs_init(
@@ -155,7 +160,9 @@ module tb_regs;
       .i_perf_starved   (count_inc[12][0]),
       .i_perf_angles    (count_inc[13][0]),
       .i_perf_stall_rows(count_inc[14][0]),
+      .i_perf_stall_delay(count_inc[16][0]),
       .i_perf_stall_out (count_inc[15][0]),
+      .i_perf_idle      (count_inc[17][0]),
       .o_acq_base       (acq_base),
       .o_desc_base      (desc_base),
       .o_desc_size      (desc_size),
@@ -194,6 +201,7 @@ module tb_regs;
   xfer_t  cur;
   int     gap_left;
   int     reset_left;
+  int     cause;
 
   function automatic logic [COUNT_W-1:0] random_count(int k);
     int pick;
@@ -215,7 +223,10 @@ module tb_regs;
   always @(posedge clk) begin
     // Events of the next cycle
     irq_set <= (events_on && $urandom_range(99) < event_percent) ? 5'($urandom) : 5'd0;
-    for (int k = 0; k < NUM_COUNTERS; k++) count_inc[k] <= random_count(k);
+    cause = CAUSE_INDEX[$urandom_range(NUM_CAUSES-1)];
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      count_inc[k] <= CAUSE_COUNTER[k] ? COUNT_W'(k == cause) : random_count(k);
+    end
     if ($urandom_range(99) < 5) begin
       halted     <= 1'($urandom);
       halt_cause <= 3'($urandom);
@@ -259,7 +270,13 @@ module tb_regs;
         pstrb   <= cur.write ? cur.strb : 4'($urandom);
         pprot   <= 3'($urandom);
         stage = STAGE_SETUP;
-        if (cur.setup_inc >= 0) count_inc[cur.setup_inc] <= PULSE_COUNTER[cur.setup_inc] ? 1 : 7;
+        if (cur.setup_inc >= 0 && CAUSE_COUNTER[cur.setup_inc]) begin
+          for (int k = 0; k < NUM_COUNTERS; k++) begin
+            if (CAUSE_COUNTER[k]) count_inc[k] <= COUNT_W'(k == cur.setup_inc);
+          end
+        end else if (cur.setup_inc >= 0) begin
+          count_inc[cur.setup_inc] <= PULSE_COUNTER[cur.setup_inc] ? 1 : 7;
+        end
       end else if (stage == STAGE_GAP || stage == STAGE_NONE) begin
         // Idle: PENABLE and the buses may be anything while PSEL is low
         if (stage == STAGE_GAP) gap_left--;
@@ -428,7 +445,7 @@ module tb_regs;
       1: return 'h03C;
       2: return 'h054 + 4 * $urandom_range(2);
       3: return 'h088 + 4 * $urandom_range(1);
-      4: return 'h0A8 + 4 * $urandom_range(21);
+      4: return 'h0B0 + 4 * $urandom_range(19);
       5: return (NC < 128) ? 'h100 + 4 * $urandom_range(NC, 127) : 'h30C;
       6: return 'h300 + 4 * $urandom_range(MASK_WORDS, 3);
       7: return 'h31C + 4 * $urandom_range(56);
@@ -461,7 +478,7 @@ module tb_regs;
     };
     if ($urandom_range(2) == 0) begin
       return ($urandom_range(1) == 0) ? 'h060 + 4 * $urandom_range(9) :
-          'h090 + 4 * $urandom_range(5);
+          'h090 + 4 * $urandom_range(7);
     end
     return fixed[$urandom_range(fixed.size()-1)];
   endfunction
@@ -594,6 +611,16 @@ module tb_regs;
     end
     wr('h008, 'h1);
     for (int i = 0; i < 8; i++) rd('h090, $urandom_range(3));
+    drain();
+
+    // Busy and the idle causes split PERF_CYCLES, read once the counters have stopped
+    for (int i = 0; i < 4; i++) begin
+      wr('h008, 'h1);
+      for (int j = 0; j < 30; j++) rd('h090 + 4 * $urandom_range(7), $urandom_range(6));
+      wr('h008, 'h0);
+      for (int a = 'h090; a <= 'h0AC; a += 4) rd(a, (a == 'h090) ? 2 : $urandom_range(3));
+    end
+    wr('h008, 'h1);
     drain();
 
     // Shadow coefficients around an accepted ARM

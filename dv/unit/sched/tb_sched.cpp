@@ -126,6 +126,21 @@ constexpr int kCfgLoad = 40;
 constexpr int kResetCycles = 8;
 constexpr long kWatchdog = 200000;
 
+// Performance event bits as observed: busy, the five idle causes and the angle pulse
+constexpr int kPerfBusy = 1 << 0;
+constexpr int kPerfStarved = 1 << 1;
+constexpr int kPerfStallRows = 1 << 2;
+constexpr int kPerfStallOut = 1 << 3;
+constexpr int kPerfAngle = 1 << 4;
+constexpr int kPerfStallDelay = 1 << 5;
+constexpr int kPerfIdle = 1 << 6;
+constexpr int kPerfCauses = kPerfBusy | kPerfStarved | kPerfStallRows | kPerfStallOut | kPerfStallDelay | kPerfIdle;
+// Cycles a directed condition must hold before its cause is checked, covering the
+// intake, issue and register stages between the bench's view and the output
+constexpr int kCauseSettle = 16;
+constexpr long kCauseMinChecked = 200;
+constexpr long kCauseWait = 1500;  // cycles a directed case holds its condition, at least
+
 uint64_t mix64(uint64_t x) {
   x += 0x9e3779b97f4a7c15ULL;
   x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
@@ -177,6 +192,7 @@ struct Item {
   int tag = 0;
   int engine_abort_after = -1;
   int rf_error_burst = -1;
+  long ticket_at = 0;  // earliest ticket cycle, relative to the phase until it starts
   std::vector<int> acq;  // per angle, index into the acquisition list or -1
   // progress
   bool sent = false;
@@ -235,7 +251,9 @@ struct Stats {
   long busy = 0;
   long starved = 0;
   long stall_rows = 0;
+  long stall_delay = 0;
   long stall_out = 0;
+  long idle = 0;
   long angles = 0;
   long issued = 0;
 };
@@ -245,7 +263,7 @@ class Bench {
   Bench(int seed, const Geometry& g, const std::string& test, int verbose)
       : seed_(seed), g_(g), rng_(mix64(static_cast<uint64_t>(seed) * 7919 + 11)), verbose_(verbose) {
     if (test == "all") {
-      phases_ = {"basic", "kinds", "edge", "span", "flood", "errors"};
+      phases_ = {"basic", "kinds", "edge", "span", "flood", "errors", "starved", "rows", "delay", "out", "idle"};
       if (g_.channels == 128) phases_.push_back("perf");
     } else {
       phases_ = {test};
@@ -283,6 +301,7 @@ class Bench {
   void build_errors();
   void build_perf();
   void build_throughput(int k, bool alternate);
+  int build_cause(int cause);
 
   // Cycle behaviour
   void observe(const int* obs, const svBitVecVal* wr);
@@ -300,6 +319,10 @@ class Bench {
   int beat_sample(int id, int row, int beat, int ch) const;
   bool phase_complete() const;
   void report_phase(int free_count);
+  bool bands_pending() const;
+  bool acquisitions_complete(int i) const;
+  bool cause_condition() const;
+  void check_perf(int perf);
 
   int seed_;
   Geometry g_;
@@ -364,6 +387,18 @@ class Bench {
   long prep_rise_ = -1;
   bool prev_prep_valid_ = false;
   bool prev_prep_take_ = false;
+  long prep_hold_until_ = 0;  // no preparation taken before this cycle
+  long build_extra_ = 0;      // added to every table build
+  long credit_delay_ = 0;     // added to every output buffer drain
+  bool busy_prev_ = false;    // busy driven in the last cycle, this cycle and the next
+  bool busy_now_ = false;
+  bool busy_next_ = false;
+
+  // Directed cause: the event bit expected while the phase's condition holds
+  int expect_cause_ = 0;
+  long cause_run_ = 0;
+  long cause_checked_ = 0;
+  bool landed_any_ = false;
 
   // Buffer contents as landed: acquisition id and row per position and beat
   std::vector<int> content_id_;
@@ -667,6 +702,34 @@ void Bench::build_errors() {
 
 void Bench::build_perf() { build_throughput(4 * 4096, false); }
 
+// One single-angle ensemble whose every band needs rows and produces output, set up
+// so that the array waits for the given cause
+int Bench::build_cause(int cause) {
+  add_epoch_end(0, 0);
+  int seq = 0;
+  long time = 20;
+  cbf::EnsembleParams p = make_params(1, 0.34, 64);
+  p.first_row = 0;
+  p.t0 = 0;
+  p.row_count = 64;
+  if (!legal(p)) error("directed descriptor rejected");
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "directed cause");
+  int i = int(items_.size()) - 1;
+  Acq& q = acqs_[items_[i].acq[0]];
+  q.duration = 10;
+  latency_ = kShortLatency;
+  if (cause == kPerfStarved) q.duration = int(2 * kCauseWait);
+  if (cause == kPerfStallRows) latency_ = int(2 * kCauseWait);
+  if (cause == kPerfStallDelay) {
+    prep_hold_until_ = kCauseWait;
+    build_extra_ = kCauseWait;
+  }
+  if (cause == kPerfStallOut) credit_delay_ = kCauseWait;
+  if (cause == kPerfIdle) items_[i].ticket_at = kCauseWait;
+  add_epoch_end(1, seq);
+  return cause;
+}
+
 void Bench::build_throughput(int k, bool alternate) {
   add_epoch_end(0, 0);
   int seq = 0;
@@ -751,6 +814,14 @@ void Bench::reset_state() {
   latency_ = kLatency;
   drain_max_ = 60;
   stats_ = Stats{};
+  prep_hold_until_ = 0;
+  build_extra_ = 0;
+  credit_delay_ = 0;
+  busy_prev_ = busy_now_ = busy_next_ = false;
+  expect_cause_ = 0;
+  cause_run_ = 0;
+  cause_checked_ = 0;
+  landed_any_ = false;
 }
 
 void Bench::start_phase() {
@@ -768,6 +839,16 @@ void Bench::start_phase() {
     build_flood();
   } else if (name == "errors") {
     build_errors();
+  } else if (name == "starved") {
+    expect_cause_ = build_cause(kPerfStarved);
+  } else if (name == "rows") {
+    expect_cause_ = build_cause(kPerfStallRows);
+  } else if (name == "delay") {
+    expect_cause_ = build_cause(kPerfStallDelay);
+  } else if (name == "out") {
+    expect_cause_ = build_cause(kPerfStallOut);
+  } else if (name == "idle") {
+    expect_cause_ = build_cause(kPerfIdle);
   } else if (name == "perf") {
     build_perf();
   } else if (name == "perf9") {
@@ -778,8 +859,10 @@ void Bench::start_phase() {
   } else {
     error("unknown test %s", name.c_str());
   }
-  // Acquisition start times are relative to the phase
+  // Acquisition start times and holds are relative to the phase
   for (Acq& a : acqs_) a.start += cycle_ + kResetCycles;
+  for (Item& it : items_) it.ticket_at += cycle_ + kResetCycles;
+  prep_hold_until_ += cycle_ + kResetCycles;
   std::stable_sort(acqs_.begin(), acqs_.end(), [](const Acq& x, const Acq& y) { return x.start < y.start; });
   // Rebuild item acquisition indices by epoch and sequence number
   for (Item& it : items_) {
@@ -1042,7 +1125,7 @@ void Bench::on_prep(const int* obs) {
   }
   b.pos_off = obs[kObsPrepPosOff];
   b.prepped = true;
-  prepared_.push_back({int(next_prep_), cycle_ + g_.build()});
+  prepared_.push_back({int(next_prep_), cycle_ + g_.build() + build_extra_});
   ++next_prep_;
   last_progress_ = cycle_;
 }
@@ -1073,7 +1156,7 @@ void Bench::on_issue() {
   if (b.output) {
     if (outputs_used_ == kCredits) error("output band issued with every band buffer in use");
     ++outputs_used_;
-    long t = std::max(last_credit_time_ + 1, cycle_ + g_.pairs() + 30 + rand_int(0, drain_max_));
+    long t = std::max(last_credit_time_ + 1, cycle_ + g_.pairs() + 30 + rand_int(0, drain_max_) + credit_delay_);
     last_credit_time_ = t;
     credits_.push_back({t, k});
   }
@@ -1120,6 +1203,7 @@ void Bench::on_land(const int* obs, const svBitVecVal* wr) {
   }
   content_id_[at] = id;
   content_row_[at] = row;
+  landed_any_ = true;
 }
 
 void Bench::on_ar(const int* obs) {
@@ -1322,11 +1406,69 @@ void Bench::observe(const int* obs, const svBitVecVal* wr) {
 
   // Performance events
   int perf = obs[kObsPerf];
-  if (perf & 1) ++stats_.busy;
-  if (perf & 2) ++stats_.starved;
-  if (perf & 4) ++stats_.stall_rows;
-  if (perf & 8) ++stats_.stall_out;
-  if (perf & 16) ++stats_.angles;
+  if (perf & kPerfBusy) ++stats_.busy;
+  if (perf & kPerfStarved) ++stats_.starved;
+  if (perf & kPerfStallRows) ++stats_.stall_rows;
+  if (perf & kPerfStallDelay) ++stats_.stall_delay;
+  if (perf & kPerfStallOut) ++stats_.stall_out;
+  if (perf & kPerfIdle) ++stats_.idle;
+  if (perf & kPerfAngle) ++stats_.angles;
+  check_perf(perf);
+}
+
+bool Bench::bands_pending() const {
+  for (const Band& b : bands_) {
+    if (!b.issued && items_[b.item].abort_cause == 0) return true;
+  }
+  return false;
+}
+
+bool Bench::acquisitions_complete(int i) const {
+  for (int k : items_[i].acq) {
+    if (k >= 0 && !acqs_[k].completed) return false;
+  }
+  return true;
+}
+
+// The bench's view of the directed phase's wait, with the array empty
+bool Bench::cause_condition() const {
+  if (busy_prev_ || busy_now_) return false;
+  bool credit = outputs_used_ < kCredits;
+  switch (expect_cause_) {
+    case kPerfStarved:
+      return ticket_driven_ && next_item_ < items_.size() && items_[next_item_].kind == kRun &&
+             !acquisitions_complete(int(next_item_)) && !bands_pending();
+    case kPerfStallRows:
+      return !prepared_.empty() && prepared_.front().second <= cycle_ && credit && !landed_any_;
+    case kPerfStallDelay:
+      return !order_.empty() && credit &&
+             (prepared_.empty() ? bands_pending() : prepared_.front().second > cycle_);
+    case kPerfStallOut:
+      return !prepared_.empty() && bands_[size_t(prepared_.front().first)].output && !credit;
+    case kPerfIdle:
+      return next_item_ < items_.size() && items_[next_item_].kind == kRun && cycle_ + 1 < items_[next_item_].ticket_at &&
+             order_.empty();
+    default:
+      return false;
+  }
+}
+
+// Every cycle: busy follows the array, exactly one of busy and the idle causes is
+// asserted, and in a directed phase the cause is the one its condition sets up
+void Bench::check_perf(int perf) {
+  if (cycle_ <= out_of_reset_ + 1) return;
+  int causes = perf & kPerfCauses;
+  if ((causes & (causes - 1)) != 0 || causes == 0) error("busy and idle causes %02x, not exactly one", causes);
+  if (((perf & kPerfBusy) != 0) != busy_prev_) {
+    error("busy event %d for a cycle the array was %s", perf & kPerfBusy, busy_prev_ ? "busy" : "empty");
+  }
+  cause_run_ = cause_condition() ? cause_run_ + 1 : 0;
+  if (cause_run_ >= kCauseSettle) {
+    ++cause_checked_;
+    if (causes != expect_cause_) {
+      error("performance causes %02x while the directed case expects only %02x", causes, expect_cause_);
+    }
+  }
 }
 
 // Drive for the next cycle
@@ -1348,6 +1490,7 @@ void Bench::drive(int* drv, svBitVecVal* rdata) {
   // A band is in the array from two cycles after its issue for one cycle per column pair
   drv[kDrvBusy] = (next - last_issue_ >= 2 && next - last_issue_ <= g_.pairs() + 1) ||
                   (next - prev_issue_ >= 2 && next - prev_issue_ <= g_.pairs() + 1);
+  busy_next_ = drv[kDrvBusy] != 0;
   if (!credits_.empty() && credits_.front().first <= next) {
     drv[kDrvCredit] = 1;
     bands_[credits_.front().second].credit_back = true;
@@ -1356,7 +1499,7 @@ void Bench::drive(int* drv, svBitVecVal* rdata) {
   }
 
   // Preparation and issue
-  prep_ready_driven_ = prepared_.size() < 2 && chance(0.9);
+  prep_ready_driven_ = prepared_.size() < 2 && chance(0.9) && next >= prep_hold_until_;
   drv[kDrvPrepReady] = prep_ready_driven_;
   issue_ready_driven_ = !prepared_.empty() && prepared_.front().second <= next && next >= last_issue_ + g_.pairs();
   drv[kDrvIssueReady] = issue_ready_driven_;
@@ -1403,6 +1546,7 @@ void Bench::drive(int* drv, svBitVecVal* rdata) {
     if (it.kind != kEpoch) {
       ok = ok && loaded_for_[it.bank] == int(next_item_) && order_.size() < 4 && (drv[kDrvCfgReady] >> it.bank & 1);
     }
+    ok = ok && next >= it.ticket_at;
     if (ok) {
       ticket_driven_ = true;
       drv[kDrvTicketValid] = 1;
@@ -1478,9 +1622,17 @@ void Bench::report_phase(int free_count) {
   }
   if (free_count != kSlots) error("%d of %d ring slots free at the end", free_count, kSlots);
   std::printf("phase %s done at cycle %ld: %ld bands issued from cycle %ld, %ld angles, busy %ld, starved %ld, "
-              "stalled on rows %ld, on output %ld\n",
+              "stalled on rows %ld, on a delay table %ld, on output %ld, idle %ld\n",
               phases_[phase_].c_str(), cycle_ - phase_start_, stats_.issued, stats_.first_issue - phase_start_,
-              stats_.angles, stats_.busy, stats_.starved, stats_.stall_rows, stats_.stall_out);
+              stats_.angles, stats_.busy, stats_.starved, stats_.stall_rows, stats_.stall_delay, stats_.stall_out,
+              stats_.idle);
+  if (expect_cause_ != 0) {
+    std::printf("directed cause %02x checked in %ld cycles\n", expect_cause_, cause_checked_);
+    if (cause_checked_ < kCauseMinChecked) {
+      error("directed cause %02x checked in only %ld cycles, fewer than %ld", expect_cause_, cause_checked_,
+            kCauseMinChecked);
+    }
+  }
   if (measure_ && stats_.angles > 0) {
     std::printf("perf: %ld cycles from first issue to last band end, %.1f cycles per angle, array busy %.1f%%\n",
                 span, double(span) / double(stats_.angles), 100.0 * double(stats_.busy) / double(span));
@@ -1492,6 +1644,9 @@ void Bench::report_phase(int free_count) {
 
 int Bench::step(const int* obs, const svBitVecVal* wr, int* drv, svBitVecVal* rdata) {
   ++cycle_;
+  busy_prev_ = busy_now_;
+  busy_now_ = busy_next_;
+  busy_next_ = false;
   if (reset_left_ > 0) {
     --reset_left_;
     for (int k = 0; k < kNumDrv; ++k) drv[k] = 0;

@@ -127,7 +127,9 @@ module tb_sched;
   logic perf_busy;
   logic perf_starved;
   logic perf_stall_rows;
+  logic perf_stall_delay;
   logic perf_stall_out;
+  logic perf_idle;
   logic perf_angle;
 
   cbf_sched dut (
@@ -201,7 +203,9 @@ module tb_sched;
       .o_perf_busy           (perf_busy),
       .o_perf_starved        (perf_starved),
       .o_perf_stall_rows     (perf_stall_rows),
+      .o_perf_stall_delay    (perf_stall_delay),
       .o_perf_stall_out      (perf_stall_out),
+      .o_perf_idle           (perf_idle),
       .o_perf_angle          (perf_angle)
   );
 
@@ -331,7 +335,14 @@ module tb_sched;
     obs_bits[26*32+:32] = {11'd0, arqos, arprot, arcache, arlock, arid, arburst, arsize};
     obs_bits[27*32+:32] = 32'(rready);
     obs_bits[28*32+:32] = {
-      27'd0, perf_angle, perf_stall_out, perf_stall_rows, perf_starved, perf_busy
+      25'd0,
+      perf_idle,
+      perf_stall_delay,
+      perf_angle,
+      perf_stall_out,
+      perf_stall_rows,
+      perf_starved,
+      perf_busy
     };
     obs_bits[29*32+:32] = 32'(alloc_grant);
     obs_bits[30*32+:32] = 32'(alloc_drop);

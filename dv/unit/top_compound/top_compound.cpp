@@ -111,6 +111,8 @@ void top::test_main(Harness& h) {
   h.note(format("top_compound: captured ahead: starved %.0f, waiting for rows %.0f, waiting for output %.0f",
                 double(after.starved - before.starved), double(after.stall_rows - before.stall_rows),
                 double(after.stall_out - before.stall_out)));
+  h.note(format("top_compound: captured ahead: waiting for a delay table %.0f, idle %.0f",
+                double(after.stall_delay - before.stall_delay), double(after.idle - before.idle)));
   h.note(format("top_compound: RF port: %.0f read bursts, at most %.0f outstanding; image port: %.0f write bursts",
                 double(h.rf().read_bursts()), double(h.rf().max_reads_outstanding()), double(h.img().write_bursts())));
   if (after.angles - before.angles != uint32_t(angles)) {
@@ -120,6 +122,18 @@ void top::test_main(Harness& h) {
   if (after.busy - before.busy < uint32_t(angles * ideal)) {
     h.log().error("PERF_BUSY moved by %u, below the %d band cycles of %d angles", after.busy - before.busy,
                   angles * ideal, angles);
+  }
+
+  // Busy and the five idle causes split the cycles. The reads are sequential, so both
+  // are taken with CTRL.ENABLE clear and the counters stopped.
+  h.set_enable(false);
+  h.wait_cycles(4);
+  top::Perf end = top::read_perf(h);
+  uint32_t split = (end.busy - before.busy) + (end.starved - before.starved) + (end.stall_rows - before.stall_rows) +
+                   (end.stall_delay - before.stall_delay) + (end.stall_out - before.stall_out) +
+                   (end.idle - before.idle);
+  if (split != end.cycles - before.cycles) {
+    h.log().error("busy and idle causes moved by %u, PERF_CYCLES by %u", split, end.cycles - before.cycles);
   }
 }
 

@@ -74,6 +74,7 @@ void top::test_main(Harness& h) {
   });
 
   h.configure(s);
+  top::Perf start = top::read_perf(h);
   h.arm();
   for (int e = 0; e < ensembles; e++) h.queue(stream_params(h, e), false, 0x5000u + uint32_t(e));
   Waveform wave;
@@ -116,9 +117,11 @@ void top::test_main(Harness& h) {
                 "%.0f cycles (%.1f%% of the cycles not starved), %.2f GSPS",
                 e, per_angle, r.record.cycles / 8.0, 100.0 * fraction, window,
                 100.0 * busy / std::max(1u, active), 128.0 * kLength * kCoreHz / per_angle / 1e9));
-    h.log().info("ensemble %d: PERF cycles %u busy %u starved %u angles %u waiting for rows %u for output %u", e,
-                 now.cycles - last.cycles, busy, now.starved - last.starved, now.angles - last.angles,
-                 now.stall_rows - last.stall_rows, now.stall_out - last.stall_out);
+    h.log().info("ensemble %d: PERF cycles %u busy %u starved %u angles %u waiting for rows %u for a delay table %u "
+                 "for output %u idle %u",
+                 e, now.cycles - last.cycles, busy, now.starved - last.starved, now.angles - last.angles,
+                 now.stall_rows - last.stall_rows, now.stall_delay - last.stall_delay,
+                 now.stall_out - last.stall_out, now.idle - last.idle);
     if (now.angles - last.angles != 8) h.log().error("PERF_ANGLES moved by %u over ensemble %d", now.angles - last.angles, e);
     if (busy > active) h.log().error("PERF_BUSY moved by %u, more than the %u cycles not starved", busy, active);
     worst_angle = std::max(worst_angle, per_angle);
@@ -157,6 +160,22 @@ void top::test_main(Harness& h) {
       h.log().error("%.0f cycles per angle over an ensemble, above %.0f", worst_angle, kMaxCyclesPerAngle);
     }
     if (worst_busy < kMinBusy) h.log().error("array busy %.1f%% of an ensemble, below 90%%", 100.0 * worst_busy);
+  }
+
+  // Busy and the five idle causes split the cycles. The reads are sequential, so the
+  // first is taken before CTRL.ENABLE is set and the last after it is cleared again.
+  h.set_enable(false);
+  h.wait_cycles(4);
+  top::Perf end = top::read_perf(h);
+  uint32_t split = (end.busy - start.busy) + (end.starved - start.starved) + (end.stall_rows - start.stall_rows) +
+                   (end.stall_delay - start.stall_delay) + (end.stall_out - start.stall_out) + (end.idle - start.idle);
+  h.log().info("whole run: PERF cycles %u busy %u starved %u waiting for rows %u for a delay table %u for output %u "
+               "idle %u",
+               end.cycles - start.cycles, end.busy - start.busy, end.starved - start.starved,
+               end.stall_rows - start.stall_rows, end.stall_delay - start.stall_delay, end.stall_out - start.stall_out,
+               end.idle - start.idle);
+  if (split != end.cycles - start.cycles) {
+    h.log().error("busy and idle causes moved by %u, PERF_CYCLES by %u", split, end.cycles - start.cycles);
   }
 }
 
