@@ -732,14 +732,13 @@ which no output buffer is free counts under ``PERF_STALL_OUT``.
      - the next band's RF rows have not all landed
    * - 4
      - ``PERF_STARVED``
-     - no band is pending and the next ensemble, whose acquisitions have all
-       started, waits for one of them to complete
+     - no band is pending, and the next ensemble waits for one of its acquisitions
+       to complete, or the next descriptor waits for its acquisitions to start
    * - 5
      - ``PERF_IDLE``
-     - none of the above, for example with no descriptor queued, with one whose
-       acquisitions have not all started, while the acquisitions of the next
-       ensemble are looked up and all are complete, or while the last bands drain to
-       the image port
+     - none of the above, for example with no descriptor queued, while the
+       acquisitions of the next ensemble are looked up and all are complete, or
+       while the last bands drain to the image port
 
 The causes are taken where bands are issued and delayed by the two cycles from issue
 to the array. ``PERF_CYCLES`` and the six counters follow ``CTRL.ENABLE`` one cycle

@@ -46,6 +46,9 @@ module cbf_desc_seq
     input  coef_table_t               i_interp_coef,
     output coef_table_t [        1:0] o_coef_set,
     output logic                      o_arm_hold,
+
+    // A staged descriptor waits for acquisitions still to start
+    output logic o_wait_starts,
     input  logic                      i_retire_valid,
     input  logic                      i_retire_set,
 
@@ -230,6 +233,14 @@ module cbf_desc_seq
   end
 
   assign go_ticket = go_epoch || go_cut || go_skip || go_run;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wait_starts <= 1'b0;
+    end else begin
+      o_wait_starts <= i_stage_valid && !ended_q && !have_all;
+    end
+  end
 
   always_comb begin
     if (go_epoch) go_kind = ENS_EPOCH;

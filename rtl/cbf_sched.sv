@@ -66,6 +66,7 @@ module cbf_sched
     output sample_t [BEAT_CHANNELS-1:0] o_dp_wr_data,
     input  logic                        i_dp_read_done,
     input  logic                        i_dp_busy,
+    input  logic                        i_wait_starts,
     output logic                        o_dp_abort_valid,
     output tag_t                        o_dp_abort_tag,
     input  logic                        i_dp_credit,
@@ -479,7 +480,7 @@ module cbf_sched
       cause = CAUSE_DELAY;
     end else if (wait_rows) begin
       cause = CAUSE_ROWS;
-    end else if (front_waiting) begin
+    end else if (front_waiting || i_wait_starts) begin
       cause = CAUSE_STARVED;
     end else begin
       cause = CAUSE_IDLE;

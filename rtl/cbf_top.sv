@@ -207,6 +207,7 @@ module cbf_top
   logic                                      halted;
   logic    [HALT_CAUSE_W-1:0]                halt_cause;
   logic                                      desc_busy;
+  logic                                      desc_wait_starts;
   logic    [RING_W-1:0]                      desc_head;
   logic    [RING_W-1:0]                      cpl_head;
   logic                                      irq_record;
@@ -502,6 +503,7 @@ module cbf_top
       .i_epoch          (epoch),
       .i_interp_coef    (interp_coef),
       .o_arm_hold       (arm_hold),
+      .o_wait_starts    (desc_wait_starts),
       .o_halted         (halted),
       .o_halt_cause     (halt_cause),
       .o_busy           (desc_busy),
@@ -666,6 +668,7 @@ module cbf_top
       .o_dp_wr_data          (wr_data),
       .i_dp_read_done        (read_done),
       .i_dp_busy             (dp_busy),
+      .i_wait_starts         (desc_wait_starts),
       .o_dp_abort_valid      (dp_abort_valid),
       .o_dp_abort_tag        (dp_abort_tag),
       .i_dp_credit           (credit),

@@ -346,7 +346,7 @@ void Harness::quiesce(uint64_t quiet_cycles, uint64_t timeout) {
 
 std::vector<uint32_t> Harness::register_list() const {
   std::vector<uint32_t> list;
-  for (uint32_t a = 0x000; a <= 0x0A8; a += 4) list.push_back(a);
+  for (uint32_t a = 0x000; a <= 0x0B0; a += 4) list.push_back(a);
   list.push_back(0x0FC);
   for (int c = 0; c <= num_channels_ && c < 128; c++) list.push_back(cbf::reg::kOffset + 4 * uint32_t(c));
   list.push_back(0x2FC);

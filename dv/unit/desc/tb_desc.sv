@@ -45,6 +45,7 @@ module tb_desc;
   logic [EPOCH_W-1:0] epoch;
   coef_table_t interp_coef;
   logic arm_hold;
+  logic wait_starts;
   logic halted;
   logic [2:0] halt_cause;
   logic busy;
@@ -166,6 +167,7 @@ module tb_desc;
       .i_epoch          (epoch),
       .i_interp_coef    (interp_coef),
       .o_arm_hold       (arm_hold),
+      .o_wait_starts    (wait_starts),
       .o_halted         (halted),
       .o_halt_cause     (halt_cause),
       .o_busy           (busy),

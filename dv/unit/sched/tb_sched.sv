@@ -180,6 +180,7 @@ module tb_sched;
       .o_dp_wr_data          (wr_data),
       .i_dp_read_done        (read_done),
       .i_dp_busy             (busy),
+      .i_wait_starts         (1'b0),
       .o_dp_abort_valid      (dp_abort_valid),
       .o_dp_abort_tag        (dp_abort_tag),
       .i_dp_credit           (credit),
