@@ -6,7 +6,7 @@
 
 module cbf_chbuf
   import cbf_pkg::*;
-(
+#(parameter int CHANNELS = NUM_CHANNELS) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -17,9 +17,9 @@ module cbf_chbuf
     input sample_t [BEAT_CHANNELS-1:0] i_wr_data,
 
     // Window reads
-    input  logic                                       i_rd_valid,
-    input  block_t  [NUM_CHANNELS-1:0]                 i_rd_block,
-    output sample_t [NUM_CHANNELS-1:0][BUF_WINDOW-1:0] o_rd_data
+    input  logic                                   i_rd_valid,
+    input  block_t  [CHANNELS-1:0]                 i_rd_block,
+    output sample_t [CHANNELS-1:0][BUF_WINDOW-1:0] o_rd_data
 );
 
   localparam int NUM_BANKS = 2;
@@ -65,10 +65,10 @@ module cbf_chbuf
   end
 
   // Read addresses: bank 1 holds block b or b - 1, bank 0 block b or b + 1
-  logic                                    rd_valid_r;
-  logic  [NUM_CHANNELS-1:0]                rd_odd_r;
-  logic  [NUM_CHANNELS-1:0]                data_odd_r;
-  word_t [NUM_CHANNELS-1:0][NUM_BANKS-1:0] rd_word_r;
+  logic                                rd_valid_r;
+  logic  [CHANNELS-1:0]                rd_odd_r;
+  logic  [CHANNELS-1:0]                data_odd_r;
+  word_t [CHANNELS-1:0][NUM_BANKS-1:0] rd_word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,7 +80,7 @@ module cbf_chbuf
 
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      for (int channel = 0; channel < CHANNELS; channel++) begin
         rd_odd_r[channel]     <= i_rd_block[channel][0];
         rd_word_r[channel][0] <= word_t'((i_rd_block[channel] + block_t'(1)) >> 1);
         rd_word_r[channel][1] <= word_t'(i_rd_block[channel] >> 1);
@@ -92,7 +92,7 @@ module cbf_chbuf
   end
 
   // Banks and window order
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     localparam int BEAT = channel / BEAT_CHANNELS;
     localparam int LANE = channel % BEAT_CHANNELS;
 

@@ -8,6 +8,18 @@ set frame_period 16000
 set io_share_max 0.3
 set io_share_min 0.05
 
+# Earliest input. We take each input's driver to be a flop on the same clock tree, so
+# its data leaves at the tree's insertion delay plus its clock-to-q and reaches the
+# port over no wire. One value serves both corners, so we take the fast corner's
+# figures, where hold is tightest: 60 ps of insertion delay, which every unit tree but
+# the smallest exceeds there, and 30 ps for the fastest flop. Inputs of a unit with a
+# longer tree, and every input at the slow corner, where the tree is about twice as
+# slow, are therefore timed pessimistically.
+set input_min_insertion 60
+set input_min_clock_to_q 30
+set input_min_wire 0
+set input_min_delay [expr {$input_min_insertion + $input_min_clock_to_q + $input_min_wire}]
+
 set core_port  [get_ports -quiet i_clk]
 set frame_port [get_ports -quiet i_frame_clk]
 
@@ -24,13 +36,17 @@ if {[llength $frame_port]} {
 set_clock_uncertainty 50 [get_clocks *]
 set_clock_transition 20 [get_clocks *]
 
+# Hold compares the same clock edge at launch and capture, so jitter drops out and
+# only the skew that the propagated tree does not show is left, which we take as 15 ps.
+set_clock_uncertainty -hold 15 [get_clocks *]
+
 # Port delays. Every port is first timed on the core clock; the frame domain's own
 # ports are then timed again on the frame clock, which replaces the first setting.
 proc cbf_port_delays {clock period inputs outputs} {
-  global io_share_max io_share_min
+  global io_share_max io_share_min input_min_delay
   if {[llength $inputs]} {
     set_input_delay -clock $clock -max [expr {$period * $io_share_max}] $inputs
-    set_input_delay -clock $clock -min [expr {$period * $io_share_min}] $inputs
+    set_input_delay -clock $clock -min $input_min_delay $inputs
   }
   if {[llength $outputs]} {
     set_output_delay -clock $clock -max [expr {$period * $io_share_max}] $outputs

@@ -5,6 +5,7 @@ import argparse
 import json
 import re
 import sys
+import time
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
@@ -36,6 +37,26 @@ def synth_cells(stat, unit):
     if not match:
         raise CheckError(f"no cell count for {unit} in {stat}")
     return int(match.group(1))
+
+
+def layout_cells(path):
+    counts = {}
+    for line in read_text(path).splitlines():
+        words = line.split()
+        if len(words) != 2 or not words[1].isdigit():
+            raise CheckError(f"unparsed cell count line in {path}: {line!r}")
+        counts[words[0]] = int(words[1])
+    missing = {"logic_cells", "hold_buffers", "macros"} - set(counts)
+    if missing:
+        raise CheckError(f"{path} lacks {', '.join(sorted(missing))}")
+    return counts
+
+
+def wall_time(started):
+    try:
+        return round(time.time() - int(read_text(started).strip()))
+    except ValueError as error:
+        raise CheckError(f"unparsed start time in {started}") from error
 
 
 def routed_nets(reports):
@@ -123,11 +144,15 @@ def main():
     parser.add_argument("--logs", type=Path, required=True)
     parser.add_argument("--flow-failed", type=Path, required=True)
     parser.add_argument("--equivalence", type=Path, required=True)
+    parser.add_argument("--started", type=Path, required=True)
+    parser.add_argument("--parameters", default="")
+    parser.add_argument("--record", type=Path)
     args = parser.parse_args()
 
     fields = []
     failures = []
     worst = {}
+    record = {"unit": args.unit, "parameters": args.parameters.split()}
 
     def step(name, action):
         try:
@@ -138,9 +163,22 @@ def main():
 
     cells = step("synthesis", lambda: synth_cells(args.synth_stat, args.unit))
     fields.append(f"cells {cells if cells is not None else '?'}")
+    record["synthesis_cells"] = cells
 
     if args.flow_failed.exists():
         failures.append("layout: the flow stopped before its final report")
+
+    placed = step("placed cells", lambda: layout_cells(args.reports / "4_pre_cts_cells.rpt"))
+    final = step("routed cells", lambda: layout_cells(args.reports / "6_signoff_cells.rpt"))
+    record["placed_cells"] = placed["logic_cells"] if placed else None
+    record["routed_cells"] = final["logic_cells"] if final else None
+    record["hold_buffers"] = final["hold_buffers"] if final else None
+    record["macros"] = final["macros"] if final else None
+    fields.append(
+        f"placed {record['placed_cells'] if placed else '?'}, "
+        f"routed {record['routed_cells'] if final else '?'} "
+        f"with {record['hold_buffers'] if final else '?'} hold buffers"
+    )
 
     for corner in CORNERS:
         figures = []
@@ -148,7 +186,9 @@ def main():
             check = step(f"{corner} {name}", lambda: worst_path(args.reports, corner, kind))
             if check is None:
                 figures.append(f"{name} ?")
+                record[f"{corner}_{name}"] = None
                 continue
+            record[f"{corner}_{name}"] = round(check["slack"] * 1e12, 1)
             worst[name] = min(worst.get(name, check["slack"]), check["slack"])
             figures.append(f"{name} {check['slack'] * 1e12:+.1f}")
             if check["slack"] < 0:
@@ -159,14 +199,17 @@ def main():
 
     drc = step("router DRC", lambda: drc_count(args.reports, args.logs))
     fields.append(f"DRC {drc if drc is not None else '?'}")
+    record["drc"] = drc
     if drc:
         failures.append(f"router DRC: {drc} violations")
 
     nets = step("routing", lambda: routed_nets(args.reports))
+    record["nets"] = nets[0] if nets else None
+    record["unrouted_nets"] = nets[1] if nets else None
     if nets is None:
-        fields.append("routed ?")
+        fields.append("nets ?")
     else:
-        fields.append(f"routed {nets[0] - nets[1]}/{nets[0]}")
+        fields.append(f"nets routed {nets[0] - nets[1]}/{nets[0]}")
         if nets[1]:
             failures.append(f"routing: {nets[1]} nets unrouted")
 
@@ -176,12 +219,21 @@ def main():
         code = None
     verdict = {0: "equal", 1: "differ", 2: "undecided"}.get(code, "not run")
     fields.append(f"equivalence {verdict}")
+    record["equivalence"] = verdict
     if code != 0:
         failures.append(f"equivalence: exit code {code}")
+
+    wall = step("wall time", lambda: wall_time(args.started))
+    fields.append(f"wall {wall if wall is not None else '?'} s")
+    record["wall_s"] = wall
 
     for failure in failures:
         print(f"  {failure}")
     status = "FAIL" if failures else "PASS"
+    record["status"] = status
+    record["failures"] = failures
+    if args.record:
+        args.record.write_text(json.dumps(record, indent=2) + "\n")
     print(f"{status} {args.unit}: " + ", ".join(fields) + " (slack in ps)")
     return 1 if failures else 0
 

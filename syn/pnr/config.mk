@@ -27,8 +27,12 @@ export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan and placement
-export CORE_UTILIZATION  ?= 40
+# Floorplan and placement. Units whose pins, on every track, need a longer edge than
+# their cells would give at the default utilisation have their own.
+CORE_UTILIZATION_cbf_sched     = 20
+CORE_UTILIZATION_cbf_delay_gen = 20
+CORE_UTILIZATION_cbf_desc      = 20
+export CORE_UTILIZATION   = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
@@ -44,6 +48,7 @@ export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT    ?= 100
 export HOLD_BUFFER_PERCENT ?= 60
+export PRE_CTS_TCL  = $(PNR_CONFIG_DIR)pre_cts.tcl
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold.tcl
 
 # Per-corner slack, path and routing figures for the report reader

@@ -2,6 +2,10 @@
 
 set block [ord::get_db_block]
 
+# Cells after every repair
+source [file join [file dirname [info script]] cells.tcl]
+write_cell_counts $::env(REPORTS_DIR)/6_signoff_cells.rpt
+
 # Nets that join two or more pins and carry no wire
 set report [open $::env(REPORTS_DIR)/6_signoff_nets.rpt w]
 set unrouted 0
