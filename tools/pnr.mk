@@ -2,6 +2,7 @@
 #
 #   make pnr                   every unit of PNR_UNITS, one line each
 #   make pnr-unit UNIT=NAME    one unit
+#   make pnr-table             the README table from the units' results
 #
 # FLOW_HOME names the OpenROAD flow folder, the one that holds its Makefile.
 
@@ -19,7 +20,13 @@ PNR_PLATFORM_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 # by unit: the control units, then the datapath units that fit in about an hour.
 PNR_UNITS ?= cbf_window_ctrl cbf_acq_ring cbf_regs cbf_capture cbf_capture_writer cbf_sched \
 	cbf_desc cbf_axi_img cbf_out cbf_delay_gen cbf_compound cbf_sum_net cbf_interp_slice \
-	cbf_interp_array
+	cbf_interp_array cbf_chbuf
+
+# The channel buffers are about 450,000 cells of flops at the reduced size, more than
+# the flow takes, so two of their 16 channels are laid out. Parameters given here
+# apply to synthesis and to the reference of the proof.
+PNR_PARAMETERS_cbf_chbuf = CHANNELS=2
+PNR_PARAMETERS = $(addprefix -G ,$(PNR_PARAMETERS_$(UNIT)))
 
 # Slow-corner cells for synthesis; the macro's view comes last because the first
 # file sets the time unit.
@@ -34,12 +41,6 @@ PNR_DONT_USE = '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 PNR_MEM_MAX_BITS ?= 16384
 
 PNR_THREADS ?= $(JOBS)
-
-# Units whose pins, on every track, need a longer edge than their cells would give
-# at the default utilisation
-PNR_UTILIZATION_cbf_sched = 20
-PNR_UTILIZATION_cbf_delay_gen = 20
-PNR_UTILIZATION = $(or $(PNR_UTILIZATION_$(UNIT)),40)
 
 pnr_empty :=
 pnr_space := $(pnr_empty) $(pnr_empty)
@@ -79,10 +80,11 @@ PNR_CLOCKS = $$(grep -qw i_frame_clk $(PNR_UNIT_DIR)/synth/$(UNIT).v && echo "i_
 pnr-unit: pnr-check-flow
 	@test -n "$(UNIT)" || { echo "UNIT is not set"; exit 1; }
 	@rm -rf $(PNR_UNIT_DIR); mkdir -p $(PNR_UNIT_DIR)/synth $(PNR_UNIT_DIR)/eq/in $(PNR_UNIT_DIR)/src
+	@date +%s > $(PNR_UNIT_DIR)/started
 	@cp -r $(dir $(PNR_FILES)) $(PNR_SDC) $(MACRO_STUBS) $(PNR_UNIT_DIR)/src/
 	@echo "$(UNIT): synthesis"
 	@$(GATESYN) --top $(UNIT) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) --threads $(PNR_THREADS) \
-	  $(addprefix --dont-use ,$(PNR_DONT_USE)) --sdc $(PNR_SRC)/$(notdir $(PNR_SDC)) --same-polarity \
+	  $(PNR_PARAMETERS) $(addprefix --dont-use ,$(PNR_DONT_USE)) --sdc $(PNR_SRC)/$(notdir $(PNR_SDC)) --same-polarity \
 	  --mem-max-bits $(PNR_MEM_MAX_BITS) --stages $(PNR_UNIT_DIR)/eq/in/stages \
 	  --stat $(PNR_UNIT_DIR)/synth/stat.txt -o $(PNR_UNIT_DIR)/synth/$(UNIT).v \
 	  $(PNR_SOURCES) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1 \
@@ -91,11 +93,10 @@ pnr-unit: pnr-check-flow
 	@env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_UNIT_DIR)/flow \
 	  PNR_UNIT=$(UNIT) PNR_NETLIST=$(PNR_UNIT_DIR)/synth/$(UNIT).v PNR_SDC=$(PNR_SRC)/$(notdir $(PNR_SDC)) \
-	  CORE_UTILIZATION=$(PNR_UTILIZATION) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) $(PNR_FLOW_RESULTS)/6_final.v elapsed \
 	  > $(PNR_UNIT_DIR)/flow.log 2>&1 || echo "flow stopped, see flow.log" > $(PNR_UNIT_DIR)/flow.failed
 	@echo "$(UNIT): equivalence"
-	@$(GATESYN) ref --top $(UNIT) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) \
+	@$(GATESYN) ref --top $(UNIT) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) $(PNR_PARAMETERS) \
 	  -o $(PNR_UNIT_DIR)/eq/in/ref.v --findings $(PNR_UNIT_DIR)/eq/ref.findings \
 	  $(PNR_SOURCES) > $(PNR_UNIT_DIR)/eq/ref.log 2>&1 \
 	  || echo "reference not written" > $(PNR_UNIT_DIR)/eq/ref.failed
@@ -125,4 +126,11 @@ pnr-unit: pnr-check-flow
 	fi
 	@$(PYTHON) $(PNR_CHECK) --unit $(UNIT) --synth-stat $(PNR_UNIT_DIR)/synth/stat.txt \
 	  --reports $(PNR_FLOW_REPORTS) --logs $(PNR_FLOW_LOGS) --flow-failed $(PNR_UNIT_DIR)/flow.failed \
-	  --equivalence $(PNR_UNIT_DIR)/eq/exit_code
+	  --equivalence $(PNR_UNIT_DIR)/eq/exit_code --started $(PNR_UNIT_DIR)/started \
+	  --parameters "$(PNR_PARAMETERS_$(UNIT))" --record $(PNR_UNIT_DIR)/result.json
+
+# The README table, one row for each unit of PNR_UNITS, from the results that the
+# report reader kept. A unit without a result is named and fails the target.
+.PHONY: pnr-table
+pnr-table:
+	@$(PYTHON) syn/pnr/table.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/result.json)
