@@ -246,3 +246,70 @@ The review also recomputed the eight taps' reach against the 32-sample window at
 lowest tap, against the 17 that the window always holds), the span rule's margins,
 the mirror rule at phases 0, 31 to 33 and 63, and every width of the contract, and
 found them correct.
+
+Six-tap filter
+--------------
+
+The accuracy budget then showed 6 taps by 64 phases meeting 40 dB in every
+configuration, so the filter was cut from 8 to 6 taps. The change was reviewed
+against the specification alone before its RTL was kept, with the widest tap span at
+the steepest angle, the phases at the table's wrap, a coefficient write between
+epochs and the acquisition's edges worked through in numbers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - The response to the two unused words of each phase (taps 6 and 7) is not
+       stated. Software written for the 8-tap map loads without any error and gives
+       wrong images: phases 0 to 32 land one sample late and phases 33 to 63 one
+       sample early.
+     - medium
+     - The unused words are reserved: they read 0, ignore writes and give no
+       ``PSLVERR``. The identifier's version is now 0x0300, and software must check
+       it before it loads coefficients.
+     - ``regs`` unit test (reserved words and the identifier) and the model
+       self-test
+   * - 26
+     - The numeric contract and the register map still gave eight taps, rows
+       ``n - 3`` to ``n + 4`` and the mirror ``H[64 - p][7 - j]``, so a model built
+       from them would be wrong.
+     - medium
+     - Rewritten for six taps (rows ``n - 2`` to ``n + 3``, mirror
+       ``H[64 - p][5 - j]``, edge rule ``n + 3 < 0`` or ``n - 2 >= L``).
+     - the model self-test, ``interp_slice`` and ``datapath`` against the model, and
+       ``make accuracy`` (NumPy against C++)
+   * - 27
+     - The band-span text still counted twelve rows for rounding, eight taps and
+       alignment, and its example bound (225 rows) is two rows too high for six
+       taps.
+     - low
+     - The text gives the six taps' share and the example 223 rows. The rule itself
+       is kept: the largest span found over every accepted ``k``, F-number and
+       steepest angle is 509 rows.
+     - ``top_corners`` (the band span bound)
+   * - 28
+     - With six taps the interpolated sample ``y`` needs only 18 bits, and the
+       accuracy document's worked case of ``y`` = 2^17 no longer holds.
+     - low
+     - ``y`` keeps 19 bits (one spare, said in the contract) and the worked case is
+       rewritten.
+     - the model self-test (extreme taps)
+   * - 29
+     - The 6 x 64 filter meets 40 dB with 0.4 dB to spare, measured at F-number 1
+       and +-20 degrees only.
+     - low
+     - Listed in the README's known issues.
+     - ``make accuracy``
+
+The review also worked the six taps' reach against the 32-sample window (at most 13
+samples from the lowest tap, against the 17 that the window always holds), the
+largest band span at ``|sin|`` = 0.5 and ``k`` = 4 over every accepted F-number (359
+rows), the mirror rule at phases 0, 31 to 33 and 63 with negative delays, the edge
+rule, and every width of the contract, and found them correct.
