@@ -156,7 +156,8 @@ Internal interfaces
 -------------------
 
 Every unit runs on the core clock with the core reset unless stated. Types come from
-``cbf_pkg``. A "beat" below is one band cycle: a band occupies ``NUM_PAIRS``
+``cbf_pkg``, and the AXI channel payloads that the memory ports pass to their users
+from ``cbf_axi_pkg``. A "beat" below is one band cycle: a band occupies ``NUM_PAIRS``
 consecutive beats (pair 0 to ``NUM_PAIRS - 1``) and never stalls once issued. Units
 downstream of issue have a fixed latency and no backpressure, and every unit passes
 its ``beat_ctx_t`` along with its data so the context arrives with the pixels it

@@ -10,6 +10,7 @@
 // one ID, and a response with nothing outstanding is dropped.
 module cbf_axi_img
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
 #(
     parameter  int WRITE_QUEUE = 16,
     parameter  int READ_QUEUE  = 2,
@@ -53,57 +54,35 @@ module cbf_axi_img
     output logic  o_rd_beat_last,
 
     // AXI4 write address
-    output logic                  o_awvalid,
-    input  logic                  i_awready,
-    output addr_t                 o_awaddr,
-    output logic  [AXI_LEN_W-1:0] o_awlen,
-    output logic  [          2:0] o_awsize,
-    output logic  [          1:0] o_awburst,
-    output logic  [ AXI_ID_W-1:0] o_awid,
-    output logic                  o_awlock,
-    output logic  [          3:0] o_awcache,
-    output logic  [          2:0] o_awprot,
-    output logic  [          3:0] o_awqos,
+    output logic    o_awvalid,
+    input  logic    i_awready,
+    output axi_aw_t o_aw,
 
     // AXI4 write data
-    output logic                   o_wvalid,
-    input  logic                   i_wready,
-    output beat_t                  o_wdata,
-    output logic  [AXI_STRB_W-1:0] o_wstrb,
-    output logic                   o_wlast,
+    output logic   o_wvalid,
+    input  logic   i_wready,
+    output axi_w_t o_w,
 
     // AXI4 write response
-    input  logic                i_bvalid,
-    output logic                o_bready,
+    input  logic   i_bvalid,
+    output logic   o_bready,
     /* verilator lint_off UNUSEDSIGNAL */
     // One ID is used, so the returned ID is only checked; SLVERR and DECERR both set
     // the upper response bit
-    input  logic [AXI_ID_W-1:0] i_bid,
-    input  logic [         1:0] i_bresp,
+    input  axi_b_t i_b,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // AXI4 read address
-    output logic                  o_arvalid,
-    input  logic                  i_arready,
-    output addr_t                 o_araddr,
-    output logic  [AXI_LEN_W-1:0] o_arlen,
-    output logic  [          2:0] o_arsize,
-    output logic  [          1:0] o_arburst,
-    output logic  [ AXI_ID_W-1:0] o_arid,
-    output logic                  o_arlock,
-    output logic  [          3:0] o_arcache,
-    output logic  [          2:0] o_arprot,
-    output logic  [          3:0] o_arqos,
+    output logic    o_arvalid,
+    input  logic    i_arready,
+    output axi_ar_t o_ar,
 
     // AXI4 read data
-    input  logic                 i_rvalid,
-    output logic                 o_rready,
+    input  logic   i_rvalid,
+    output logic   o_rready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic  [AXI_ID_W-1:0] i_rid,
-    input  logic  [         1:0] i_rresp,
+    input  axi_r_t i_r
     /* verilator lint_on UNUSEDSIGNAL */
-    input  beat_t                i_rdata,
-    input  logic                 i_rlast
 );
 
   localparam int WQ_W = $clog2(WRITE_QUEUE);
@@ -126,22 +105,22 @@ module cbf_axi_img
   end
 
   // Fixed request attributes
-  assign o_awsize  = 3'($clog2(BEAT_BYTES));
-  assign o_awburst = 2'b01;
-  assign o_awid    = '0;
-  assign o_awlock  = 1'b0;
-  assign o_awcache = 4'b0011;
-  assign o_awprot  = 3'b000;
-  assign o_awqos   = 4'd0;
-  assign o_wstrb   = '1;
-  assign o_arsize  = 3'($clog2(BEAT_BYTES));
-  assign o_arburst = 2'b01;
-  assign o_arid    = '0;
-  assign o_arlock  = 1'b0;
-  assign o_arcache = 4'b0011;
-  assign o_arprot  = 3'b000;
-  assign o_arqos   = 4'd0;
-  assign o_arlen   = AXI_LEN_W'(DESC_BEATS - 1);
+  assign o_aw.size  = 3'($clog2(BEAT_BYTES));
+  assign o_aw.burst = 2'b01;
+  assign o_aw.id    = '0;
+  assign o_aw.lock  = 1'b0;
+  assign o_aw.cache = 4'b0011;
+  assign o_aw.prot  = 3'b000;
+  assign o_aw.qos   = 4'd0;
+  assign o_w.strb   = '1;
+  assign o_ar.size  = 3'($clog2(BEAT_BYTES));
+  assign o_ar.burst = 2'b01;
+  assign o_ar.id    = '0;
+  assign o_ar.lock  = 1'b0;
+  assign o_ar.cache = 4'b0011;
+  assign o_ar.prot  = 3'b000;
+  assign o_ar.qos   = 4'd0;
+  assign o_ar.len   = AXI_LEN_W'(DESC_BEATS - 1);
 
   // Response channels are ready from the cycle after reset
   logic ready_r;
@@ -213,8 +192,8 @@ module cbf_axi_img
   end
 
   assign o_awvalid = awvalid_r && i_rst_n;
-  assign o_awaddr  = awaddr_r;
-  assign o_awlen   = awlen_r;
+  assign o_aw.addr = awaddr_r;
+  assign o_aw.len  = awlen_r;
 
   // Write data in burst order
   logic  wvalid_r;
@@ -262,8 +241,8 @@ module cbf_axi_img
   end
 
   assign o_wvalid = wvalid_r && i_rst_n;
-  assign o_wdata  = wdata_r;
-  assign o_wlast  = wlast_r;
+  assign o_w.data = wdata_r;
+  assign o_w.last = wlast_r;
 
   // Write responses, in burst order
   wq_count_t aw_issued_r;
@@ -277,7 +256,7 @@ module cbf_axi_img
   assign b_stray  = i_bvalid && o_bready && aw_issued_r == '0;
   assign b_record = q_record_r[q_b_r];
   assign b_tag    = q_tag_r[q_b_r];
-  assign b_error  = i_bresp[RESP_ERROR];
+  assign b_error  = i_b.resp[RESP_ERROR];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -358,7 +337,7 @@ module cbf_axi_img
   assign ar_issue = arvalid_r && i_arready;
   assign r_take = i_rvalid && o_rready && rd_issued_r != '0;
   assign r_stray = i_rvalid && o_rready && rd_issued_r == '0;
-  assign r_end = r_take && i_rlast;
+  assign r_end = r_take && i_r.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -383,7 +362,7 @@ module cbf_axi_img
   end
 
   assign o_arvalid = arvalid_r && i_rst_n;
-  assign o_araddr  = araddr_r;
+  assign o_ar.addr = araddr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -395,9 +374,9 @@ module cbf_axi_img
 
   always_ff @(posedge i_clk) begin
     if (r_take) begin
-      o_rd_beat_data  <= i_rdata;
-      o_rd_beat_error <= i_rresp[RESP_ERROR];
-      o_rd_beat_last  <= i_rlast;
+      o_rd_beat_data  <= i_r.data;
+      o_rd_beat_error <= i_r.resp[RESP_ERROR];
+      o_rd_beat_last  <= i_r.last;
     end
   end
 
@@ -407,25 +386,25 @@ module cbf_axi_img
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_awvalid && !i_awready |=> o_awvalid && $stable(
-      o_awaddr
+      o_aw.addr
   ) && $stable(
-      o_awlen
+      o_aw.len
   ))
   else $error("AW changed before it was accepted");
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_wvalid && !i_wready |=> o_wvalid && $stable(
-      o_wdata
+      o_w.data
   ) && $stable(
-      o_wlast
+      o_w.last
   ))
   else $error("W changed before it was accepted");
 
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_arvalid && !i_arready |=> o_arvalid && $stable(
-      o_araddr
+      o_ar.addr
   ))
   else $error("AR changed before it was accepted");
 
@@ -445,11 +424,11 @@ module cbf_axi_img
   else $error("read beat with no burst outstanding, dropped");
 
   a_b_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> i_bid == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> i_b.id == '0)
   else $error("write response on an unused ID");
 
   a_r_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> i_rid == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> i_r.id == '0)
   else $error("read beat on an unused ID");
 
   // Queue bounds and tag counts

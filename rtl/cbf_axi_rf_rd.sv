@@ -8,6 +8,7 @@
 // outstanding is dropped.
 module cbf_axi_rf_rd
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
 #(
     parameter  int MAX_OUTSTANDING = MAX_OUTSTANDING_READS,
     localparam int COUNT_W         = $clog2(MAX_OUTSTANDING + 1)
@@ -30,31 +31,18 @@ module cbf_axi_rf_rd
     output logic  o_beat_last,
 
     // AXI4 read address
-    output logic                  o_arvalid,
-    input  logic                  i_arready,
-    output addr_t                 o_araddr,
-    output logic  [AXI_LEN_W-1:0] o_arlen,
-    output logic  [          2:0] o_arsize,
-    output logic  [          1:0] o_arburst,
-    output logic  [ AXI_ID_W-1:0] o_arid,
-    output logic                  o_arlock,
-    output logic  [          3:0] o_arcache,
-    output logic  [          2:0] o_arprot,
-    output logic  [          3:0] o_arqos,
+    output logic    o_arvalid,
+    input  logic    i_arready,
+    output axi_ar_t o_ar,
 
     // AXI4 read data
-    input  logic                 i_rvalid,
-    output logic                 o_rready,
+    input  logic   i_rvalid,
+    output logic   o_rready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // One ID is used, so the returned ID is only checked
-    input  logic  [AXI_ID_W-1:0] i_rid,
+    // One ID is used, so the returned ID is only checked. SLVERR and DECERR both set
+    // the upper response bit.
+    input  axi_r_t i_r
     /* verilator lint_on UNUSEDSIGNAL */
-    input  beat_t                i_rdata,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // SLVERR and DECERR both set the upper bit
-    input  logic  [         1:0] i_rresp,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                 i_rlast
 );
 
   localparam int QUEUE_W = $clog2(MAX_OUTSTANDING);
@@ -66,13 +54,13 @@ module cbf_axi_rf_rd
   end
 
   // Fixed request attributes
-  assign o_arsize  = 3'($clog2(AXI_DATA_W / 8));
-  assign o_arburst = 2'b01;
-  assign o_arid    = '0;
-  assign o_arlock  = 1'b0;
-  assign o_arcache = 4'b0011;
-  assign o_arprot  = 3'b000;
-  assign o_arqos   = 4'd0;
+  assign o_ar.size  = 3'($clog2(AXI_DATA_W / 8));
+  assign o_ar.burst = 2'b01;
+  assign o_ar.id    = '0;
+  assign o_ar.lock  = 1'b0;
+  assign o_ar.cache = 4'b0011;
+  assign o_ar.prot  = 3'b000;
+  assign o_ar.qos   = 4'd0;
 
   // Address channel register
   logic                  arvalid_r;
@@ -106,8 +94,8 @@ module cbf_axi_rf_rd
 
   // Gated so that nothing is offered in the first cycle of a reset
   assign o_arvalid = arvalid_r && i_rst_n;
-  assign o_araddr  = araddr_r;
-  assign o_arlen   = arlen_r;
+  assign o_ar.addr = araddr_r;
+  assign o_ar.len  = arlen_r;
 
   // Tag queue, one entry per held burst
   tag_t [MAX_OUTSTANDING-1:0] tag_r;
@@ -121,7 +109,7 @@ module cbf_axi_rf_rd
   assign o_rready   = rready_r && i_rst_n;
   assign beat_take  = i_rvalid && rready_r && issued_r != '0;
   assign beat_stray = i_rvalid && rready_r && issued_r == '0;
-  assign burst_end  = beat_take && i_rlast;
+  assign burst_end  = beat_take && i_r.last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -160,10 +148,10 @@ module cbf_axi_rf_rd
 
   always_ff @(posedge i_clk) begin
     if (beat_take) begin
-      o_beat_data  <= i_rdata;
+      o_beat_data  <= i_r.data;
       o_beat_tag   <= tag_r[head_r];
-      o_beat_error <= i_rresp[1];
-      o_beat_last  <= i_rlast;
+      o_beat_error <= i_r.resp[1];
+      o_beat_last  <= i_r.last;
     end
   end
 
@@ -172,9 +160,9 @@ module cbf_axi_rf_rd
   // The address channel holds its request until accepted, and offers nothing in reset
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_arvalid && !i_arready |=> o_arvalid && $stable(
-      o_araddr
+      o_ar.addr
   ) && $stable(
-      o_arlen
+      o_ar.len
   ));
   assert property (@(posedge i_clk) !i_rst_n |=> !o_arvalid && !o_rready);
 
@@ -188,6 +176,6 @@ module cbf_axi_rf_rd
   // Returned beats belong to an outstanding burst on ID 0
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !beat_stray)
   else $error("cbf_axi_rf_rd: read beat with no burst outstanding, dropped");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> i_rid == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> i_r.id == '0);
 
 endmodule

@@ -7,6 +7,7 @@
 // address and the last beat of the oldest unanswered burst have been accepted.
 module cbf_axi_rf_wr
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
 #(
     parameter  int BUF_BEATS       = 2 * FETCH_ROWS * ROW_BEATS,
     parameter  int AW_DEPTH        = 4,
@@ -38,33 +39,22 @@ module cbf_axi_rf_wr
     output logic [COUNT_W-1:0] o_outstanding,
 
     // AXI4 write address
-    output logic                  o_awvalid,
-    input  logic                  i_awready,
-    output addr_t                 o_awaddr,
-    output logic  [AXI_LEN_W-1:0] o_awlen,
-    output logic  [          2:0] o_awsize,
-    output logic  [          1:0] o_awburst,
-    output logic  [ AXI_ID_W-1:0] o_awid,
-    output logic                  o_awlock,
-    output logic  [          3:0] o_awcache,
-    output logic  [          2:0] o_awprot,
-    output logic  [          3:0] o_awqos,
+    output logic    o_awvalid,
+    input  logic    i_awready,
+    output axi_aw_t o_aw,
 
     // AXI4 write data
-    output logic                   o_wvalid,
-    input  logic                   i_wready,
-    output beat_t                  o_wdata,
-    output logic  [AXI_STRB_W-1:0] o_wstrb,
-    output logic                   o_wlast,
+    output logic   o_wvalid,
+    input  logic   i_wready,
+    output axi_w_t o_w,
 
     // AXI4 write response
-    input  logic                i_bvalid,
-    output logic                o_bready,
+    input  logic   i_bvalid,
+    output logic   o_bready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // One ID is used, so the returned ID is only checked
-    input  logic [AXI_ID_W-1:0] i_bid,
-    // Bit 0 tells OKAY from EXOKAY, and both are a success here
-    input  logic [         1:0] i_bresp
+    // One ID is used, so the returned ID is only checked. Bit 0 of the response tells
+    // OKAY from EXOKAY, and both are a success here.
+    input  axi_b_t i_b
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -88,14 +78,14 @@ module cbf_axi_rf_wr
   typedef logic [SERIAL_W-1:0] serial_t;
 
   // Fixed request attributes
-  assign o_awsize  = 3'($clog2(AXI_DATA_W / 8));
-  assign o_awburst = 2'b01;
-  assign o_awid    = '0;
-  assign o_awlock  = 1'b0;
-  assign o_awcache = 4'b0011;
-  assign o_awprot  = 3'b000;
-  assign o_awqos   = 4'd0;
-  assign o_wstrb   = '1;
+  assign o_aw.size  = 3'($clog2(AXI_DATA_W / 8));
+  assign o_aw.burst = 2'b01;
+  assign o_aw.id    = '0;
+  assign o_aw.lock  = 1'b0;
+  assign o_aw.cache = 4'b0011;
+  assign o_aw.prot  = 3'b000;
+  assign o_aw.qos   = 4'd0;
+  assign o_w.strb   = '1;
 
   // Beat buffer pointers
   // Beats from cm_ptr_r to wr_ptr_r belong to the burst being collected.
@@ -177,15 +167,15 @@ module cbf_axi_rf_wr
   end
 
   always_comb begin
-    o_wdata = '0;
+    o_w.data = '0;
     for (int c = 0; c < BEAT_CHANNELS; c++) begin
-      o_wdata[16*c+:16] = {{EXT_W{rd_data[c][SAMPLE_W-1]}}, rd_data[c]};
+      o_w.data[16*c+:16] = {{EXT_W{rd_data[c][SAMPLE_W-1]}}, rd_data[c]};
     end
   end
 
   // Valids and ready are gated so that nothing is offered in the first cycle of a reset
   assign o_wvalid = wvalid_r && i_rst_n;
-  assign o_wlast  = wlast_r;
+  assign o_w.last = wlast_r;
 
   // AW queue
   addr_t [AW_DEPTH-1:0] aw_addr_r;
@@ -217,8 +207,8 @@ module cbf_axi_rf_wr
   end
 
   assign o_awvalid = (aw_count_r != '0) && i_rst_n;
-  assign o_awaddr  = aw_addr_r[aw_head_r];
-  assign o_awlen   = aw_len_r[aw_head_r];
+  assign o_aw.addr = aw_addr_r[aw_head_r];
+  assign o_aw.len  = aw_len_r[aw_head_r];
 
   // Response queue, one tag per committed burst
   logic [MAX_OUTSTANDING-1:0][TAG_BITS-1:0] tag_r;
@@ -236,7 +226,7 @@ module cbf_axi_rf_wr
 
   assign o_commit_ready = aw_count_r != AW_COUNT_W'(AW_DEPTH)
                        && held_r != COUNT_W'(MAX_OUTSTANDING);
-  assign w_last_take = o_wvalid && i_wready && o_wlast;
+  assign w_last_take = o_wvalid && i_wready && o_w.last;
   assign resp_due = resp_done_r != aw_done_r && resp_done_r != w_done_r;
   assign b_take = i_bvalid && bready_r && resp_due;
   assign b_stray = i_bvalid && bready_r && !resp_due;
@@ -281,7 +271,7 @@ module cbf_axi_rf_wr
   always_ff @(posedge i_clk) begin
     if (b_take) begin
       o_resp_tag   <= tag_r[tag_head_r];
-      o_resp_error <= i_bresp[1];
+      o_resp_error <= i_b.resp[1];
     end
   end
 
@@ -302,18 +292,18 @@ module cbf_axi_rf_wr
   a_aw_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_awvalid && !i_awready |=> o_awvalid && $stable(
-      o_awaddr
+      o_aw.addr
   ) && $stable(
-      o_awlen
+      o_aw.len
   ))
   else $error("cbf_axi_rf_wr: AW changed before it was accepted");
 
   a_w_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wvalid && !i_wready |=> o_wvalid && $stable(
-      o_wdata
+      o_w.data
   ) && $stable(
-      o_wlast
+      o_w.last
   ))
   else $error("cbf_axi_rf_wr: W changed before it was accepted");
 
@@ -360,7 +350,7 @@ module cbf_axi_rf_wr
   else $error("cbf_axi_rf_wr: write response with no burst outstanding, dropped");
 
   a_response_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> i_bid == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_take |-> i_b.id == '0)
   else $error("cbf_axi_rf_wr: write response on an unused ID");
 
 endmodule

@@ -6,6 +6,7 @@
 // start order once their acquisition has ended and the count is zero.
 module cbf_capture_writer
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
 #(
     parameter  int MAX_OUTSTANDING = 16,
     parameter  int TRACKERS        = 16,
@@ -67,26 +68,15 @@ module cbf_capture_writer
     output logic [COUNT_W-1:0] o_outstanding,
 
     // AXI4 write channels of the RF port
-    output logic                   o_awvalid,
-    input  logic                   i_awready,
-    output addr_t                  o_awaddr,
-    output logic  [ AXI_LEN_W-1:0] o_awlen,
-    output logic  [           2:0] o_awsize,
-    output logic  [           1:0] o_awburst,
-    output logic  [  AXI_ID_W-1:0] o_awid,
-    output logic                   o_awlock,
-    output logic  [           3:0] o_awcache,
-    output logic  [           2:0] o_awprot,
-    output logic  [           3:0] o_awqos,
-    output logic                   o_wvalid,
-    input  logic                   i_wready,
-    output beat_t                  o_wdata,
-    output logic  [AXI_STRB_W-1:0] o_wstrb,
-    output logic                   o_wlast,
-    input  logic                   i_bvalid,
-    output logic                   o_bready,
-    input  logic  [  AXI_ID_W-1:0] i_bid,
-    input  logic  [           1:0] i_bresp
+    output logic    o_awvalid,
+    input  logic    i_awready,
+    output axi_aw_t o_aw,
+    output logic    o_wvalid,
+    input  logic    i_wready,
+    output axi_w_t  o_w,
+    input  logic    i_bvalid,
+    output logic    o_bready,
+    input  axi_b_t  i_b
 );
 
   localparam int TRACK_W = $clog2(TRACKERS);
@@ -375,24 +365,13 @@ module cbf_capture_writer
       .o_outstanding (o_outstanding),
       .o_awvalid     (o_awvalid),
       .i_awready     (i_awready),
-      .o_awaddr      (o_awaddr),
-      .o_awlen       (o_awlen),
-      .o_awsize      (o_awsize),
-      .o_awburst     (o_awburst),
-      .o_awid        (o_awid),
-      .o_awlock      (o_awlock),
-      .o_awcache     (o_awcache),
-      .o_awprot      (o_awprot),
-      .o_awqos       (o_awqos),
+      .o_aw          (o_aw),
       .o_wvalid      (o_wvalid),
       .i_wready      (i_wready),
-      .o_wdata       (o_wdata),
-      .o_wstrb       (o_wstrb),
-      .o_wlast       (o_wlast),
+      .o_w           (o_w),
       .i_bvalid      (i_bvalid),
       .o_bready      (o_bready),
-      .i_bid         (i_bid),
-      .i_bresp       (i_bresp)
+      .i_b           (i_b)
   );
 
   // Trackers

@@ -1,4 +1,5 @@
 cbf_pkg.sv
+cbf_axi_pkg.sv
 cbf_ram_flop.sv
 cbf_chbuf.sv
 cbf_interp_slice.sv

@@ -9,6 +9,7 @@
 // ensemble whose tag they carry.
 module cbf_sched
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
   import cbf_sched_pkg::*;
 (
     input logic i_clk,
@@ -71,23 +72,12 @@ module cbf_sched
     input  logic                        i_dp_credit,
 
     // RF port read channels
-    output logic                  o_rf_arvalid,
-    input  logic                  i_rf_arready,
-    output addr_t                 o_rf_araddr,
-    output logic  [AXI_LEN_W-1:0] o_rf_arlen,
-    output logic  [          2:0] o_rf_arsize,
-    output logic  [          1:0] o_rf_arburst,
-    output logic  [ AXI_ID_W-1:0] o_rf_arid,
-    output logic                  o_rf_arlock,
-    output logic  [          3:0] o_rf_arcache,
-    output logic  [          2:0] o_rf_arprot,
-    output logic  [          3:0] o_rf_arqos,
-    input  logic                  i_rf_rvalid,
-    output logic                  o_rf_rready,
-    input  logic  [ AXI_ID_W-1:0] i_rf_rid,
-    input  beat_t                 i_rf_rdata,
-    input  logic  [          1:0] i_rf_rresp,
-    input  logic                  i_rf_rlast,
+    output logic    o_rf_arvalid,
+    input  logic    i_rf_arready,
+    output axi_ar_t o_rf_ar,
+    input  logic    i_rf_rvalid,
+    output logic    o_rf_rready,
+    input  axi_r_t  i_rf_r,
 
     // Performance events, one cycle each
     output logic o_perf_busy,
@@ -276,21 +266,10 @@ module cbf_sched
       .o_beat_last (beat_last),
       .o_arvalid   (o_rf_arvalid),
       .i_arready   (i_rf_arready),
-      .o_araddr    (o_rf_araddr),
-      .o_arlen     (o_rf_arlen),
-      .o_arsize    (o_rf_arsize),
-      .o_arburst   (o_rf_arburst),
-      .o_arid      (o_rf_arid),
-      .o_arlock    (o_rf_arlock),
-      .o_arcache   (o_rf_arcache),
-      .o_arprot    (o_rf_arprot),
-      .o_arqos     (o_rf_arqos),
+      .o_ar        (o_rf_ar),
       .i_rvalid    (i_rf_rvalid),
       .o_rready    (o_rf_rready),
-      .i_rid       (i_rf_rid),
-      .i_rdata     (i_rf_rdata),
-      .i_rresp     (i_rf_rresp),
-      .i_rlast     (i_rf_rlast)
+      .i_r         (i_rf_r)
   );
 
   // Walker, fetch and landing

@@ -6,6 +6,7 @@
 
 module cbf_top
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
 (
     // Frame domain
     input  logic                                  i_frame_clk,
@@ -380,6 +381,66 @@ module cbf_top
       .o_count_ignored  (count_ignored)
   );
 
+  // Memory port channels, flattened at the ports
+  axi_aw_t rf_aw;
+  axi_w_t  rf_w;
+  axi_b_t  rf_b;
+  axi_ar_t rf_ar;
+  axi_r_t  rf_r;
+  axi_aw_t img_aw;
+  axi_w_t  img_w;
+  axi_b_t  img_b;
+  axi_ar_t img_ar;
+  axi_r_t  img_r;
+
+  assign o_rf_awid    = rf_aw.id;
+  assign o_rf_awaddr  = rf_aw.addr;
+  assign o_rf_awlen   = rf_aw.len;
+  assign o_rf_awsize  = rf_aw.size;
+  assign o_rf_awburst = rf_aw.burst;
+  assign o_rf_awlock  = rf_aw.lock;
+  assign o_rf_awcache = rf_aw.cache;
+  assign o_rf_awprot  = rf_aw.prot;
+  assign o_rf_awqos   = rf_aw.qos;
+  assign o_rf_wdata   = rf_w.data;
+  assign o_rf_wstrb   = rf_w.strb;
+  assign o_rf_wlast   = rf_w.last;
+  assign o_rf_arid    = rf_ar.id;
+  assign o_rf_araddr  = rf_ar.addr;
+  assign o_rf_arlen   = rf_ar.len;
+  assign o_rf_arsize  = rf_ar.size;
+  assign o_rf_arburst = rf_ar.burst;
+  assign o_rf_arlock  = rf_ar.lock;
+  assign o_rf_arcache = rf_ar.cache;
+  assign o_rf_arprot  = rf_ar.prot;
+  assign o_rf_arqos   = rf_ar.qos;
+  assign rf_b = '{id: i_rf_bid, resp: i_rf_bresp};
+  assign rf_r = '{id: i_rf_rid, data: i_rf_rdata, resp: i_rf_rresp, last: i_rf_rlast};
+
+  assign o_img_awid    = img_aw.id;
+  assign o_img_awaddr  = img_aw.addr;
+  assign o_img_awlen   = img_aw.len;
+  assign o_img_awsize  = img_aw.size;
+  assign o_img_awburst = img_aw.burst;
+  assign o_img_awlock  = img_aw.lock;
+  assign o_img_awcache = img_aw.cache;
+  assign o_img_awprot  = img_aw.prot;
+  assign o_img_awqos   = img_aw.qos;
+  assign o_img_wdata   = img_w.data;
+  assign o_img_wstrb   = img_w.strb;
+  assign o_img_wlast   = img_w.last;
+  assign o_img_arid    = img_ar.id;
+  assign o_img_araddr  = img_ar.addr;
+  assign o_img_arlen   = img_ar.len;
+  assign o_img_arsize  = img_ar.size;
+  assign o_img_arburst = img_ar.burst;
+  assign o_img_arlock  = img_ar.lock;
+  assign o_img_arcache = img_ar.cache;
+  assign o_img_arprot  = img_ar.prot;
+  assign o_img_arqos   = img_ar.qos;
+  assign img_b = '{id: i_img_bid, resp: i_img_bresp};
+  assign img_r = '{id: i_img_rid, data: i_img_rdata, resp: i_img_rresp, last: i_img_rlast};
+
   cbf_capture_writer u_capture_writer (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -421,24 +482,13 @@ module cbf_top
       /* verilator lint_on PINCONNECTEMPTY */
       .o_awvalid        (o_rf_awvalid),
       .i_awready        (i_rf_awready),
-      .o_awaddr         (o_rf_awaddr),
-      .o_awlen          (o_rf_awlen),
-      .o_awsize         (o_rf_awsize),
-      .o_awburst        (o_rf_awburst),
-      .o_awid           (o_rf_awid),
-      .o_awlock         (o_rf_awlock),
-      .o_awcache        (o_rf_awcache),
-      .o_awprot         (o_rf_awprot),
-      .o_awqos          (o_rf_awqos),
+      .o_aw             (rf_aw),
       .o_wvalid         (o_rf_wvalid),
       .i_wready         (i_rf_wready),
-      .o_wdata          (o_rf_wdata),
-      .o_wstrb          (o_rf_wstrb),
-      .o_wlast          (o_rf_wlast),
+      .o_w              (rf_w),
       .i_bvalid         (i_rf_bvalid),
       .o_bready         (o_rf_bready),
-      .i_bid            (i_rf_bid),
-      .i_bresp          (i_rf_bresp)
+      .i_b              (rf_b)
   );
 
   cbf_acq_ring u_ring (
@@ -577,41 +627,19 @@ module cbf_top
       .o_rd_beat_last   (desc_beat_last),
       .o_awvalid        (o_img_awvalid),
       .i_awready        (i_img_awready),
-      .o_awaddr         (o_img_awaddr),
-      .o_awlen          (o_img_awlen),
-      .o_awsize         (o_img_awsize),
-      .o_awburst        (o_img_awburst),
-      .o_awid           (o_img_awid),
-      .o_awlock         (o_img_awlock),
-      .o_awcache        (o_img_awcache),
-      .o_awprot         (o_img_awprot),
-      .o_awqos          (o_img_awqos),
+      .o_aw             (img_aw),
       .o_wvalid         (o_img_wvalid),
       .i_wready         (i_img_wready),
-      .o_wdata          (o_img_wdata),
-      .o_wstrb          (o_img_wstrb),
-      .o_wlast          (o_img_wlast),
+      .o_w              (img_w),
       .i_bvalid         (i_img_bvalid),
       .o_bready         (o_img_bready),
-      .i_bid            (i_img_bid),
-      .i_bresp          (i_img_bresp),
+      .i_b              (img_b),
       .o_arvalid        (o_img_arvalid),
       .i_arready        (i_img_arready),
-      .o_araddr         (o_img_araddr),
-      .o_arlen          (o_img_arlen),
-      .o_arsize         (o_img_arsize),
-      .o_arburst        (o_img_arburst),
-      .o_arid           (o_img_arid),
-      .o_arlock         (o_img_arlock),
-      .o_arcache        (o_img_arcache),
-      .o_arprot         (o_img_arprot),
-      .o_arqos          (o_img_arqos),
+      .o_ar             (img_ar),
       .i_rvalid         (i_img_rvalid),
       .o_rready         (o_img_rready),
-      .i_rid            (i_img_rid),
-      .i_rresp          (i_img_rresp),
-      .i_rdata          (i_img_rdata),
-      .i_rlast          (i_img_rlast)
+      .i_r              (img_r)
   );
 
   cbf_sched u_sched (
@@ -667,21 +695,10 @@ module cbf_top
       .i_dp_credit           (credit),
       .o_rf_arvalid          (o_rf_arvalid),
       .i_rf_arready          (i_rf_arready),
-      .o_rf_araddr           (o_rf_araddr),
-      .o_rf_arlen            (o_rf_arlen),
-      .o_rf_arsize           (o_rf_arsize),
-      .o_rf_arburst          (o_rf_arburst),
-      .o_rf_arid             (o_rf_arid),
-      .o_rf_arlock           (o_rf_arlock),
-      .o_rf_arcache          (o_rf_arcache),
-      .o_rf_arprot           (o_rf_arprot),
-      .o_rf_arqos            (o_rf_arqos),
+      .o_rf_ar               (rf_ar),
       .i_rf_rvalid           (i_rf_rvalid),
       .o_rf_rready           (o_rf_rready),
-      .i_rf_rid              (i_rf_rid),
-      .i_rf_rdata            (i_rf_rdata),
-      .i_rf_rresp            (i_rf_rresp),
-      .i_rf_rlast            (i_rf_rlast),
+      .i_rf_r                (rf_r),
       .o_perf_busy           (perf_busy),
       .o_perf_starved        (perf_starved),
       .o_perf_stall_rows     (perf_stall_rows),

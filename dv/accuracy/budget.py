@@ -326,6 +326,20 @@ def fmt(value, digits=1):
     return f"{value:.{digits}f}"
 
 
+def verdict(misses, failures, passed):
+    """Prints the closing MISS, FAIL or PASS lines and returns the exit code. A missed
+    ratio alone exits 3, so that it can be told from a broken run."""
+    for miss in misses:
+        print("MISS:", miss)
+    for failure in failures:
+        print("FAIL:", failure)
+    if not failures and not misses:
+        print("PASS:", passed)
+    if failures:
+        return 1
+    return 3 if misses else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rows", type=int, default=ROWS)
@@ -488,17 +502,8 @@ def main():
 
     for note in notes:
         print("NOTE:", note)
-    for miss in misses:
-        print("MISS:", miss)
-    for failure in failures:
-        print("FAIL:", failure)
-    if not failures and not misses:
-        print(f"PASS: every image of the {SHIPPED} filter at least {TARGET_DB:g} dB above its error, "
-              f"widths within {WIDTH_TOLERANCE:.0%}")
-    # A missed ratio alone exits 3, so that it can be told from a broken run
-    if failures:
-        return 1
-    return 3 if misses else 0
+    return verdict(misses, failures, f"every image of the {SHIPPED} filter at least {TARGET_DB:g} dB "
+                   f"above its error, widths within {WIDTH_TOLERANCE:.0%}")
 
 
 if __name__ == "__main__":

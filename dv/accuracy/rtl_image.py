@@ -180,17 +180,9 @@ def main():
     print(budget.table(["scene", "k", "angles", "L", "shift", "ratio dB", "width ref/RTL", "width diff %",
                         "= NumPy", "= C++", "sim s"], rows))
     print(f"Run time {time.time() - start:.0f} s")
-    for miss in misses:
-        print("MISS:", miss)
-    for failure in failures:
-        print("FAIL:", failure)
-    if not failures and not misses:
-        print(f"PASS: every RTL image equals both models and is at least {budget.TARGET_DB:g} dB above its "
-              f"error, widths within {budget.WIDTH_TOLERANCE:.0%}")
-    # As in the budget: a missed ratio alone exits 3, anything else 1
-    if failures:
-        return 1
-    return 3 if misses else 0
+    return budget.verdict(misses, failures, f"every RTL image equals both models and is at least "
+                          f"{budget.TARGET_DB:g} dB above its error, "
+                          f"widths within {budget.WIDTH_TOLERANCE:.0%}")
 
 
 if __name__ == "__main__":

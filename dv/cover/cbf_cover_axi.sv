@@ -57,12 +57,12 @@ bind cbf_axi_img cbf_cover_axi u_cover_img (
     .i_wvalid (o_wvalid),
     .i_wready (i_wready),
     .i_bvalid (i_bvalid),
-    .i_berror (i_bresp[1]),
+    .i_berror (i_b.resp[1]),
     .i_arvalid(o_arvalid),
     .i_arready(i_arready),
     .i_rvalid (i_rvalid),
     .i_rready (o_rready),
-    .i_rerror (i_rresp[1])
+    .i_rerror (i_r.resp[1])
 );
 
 // RF port, write channels
@@ -77,7 +77,7 @@ bind cbf_axi_rf_wr cbf_cover_axi #(
     .i_wvalid (o_wvalid),
     .i_wready (i_wready),
     .i_bvalid (i_bvalid),
-    .i_berror (i_bresp[1]),
+    .i_berror (i_b.resp[1]),
     .i_arvalid(1'b0),
     .i_arready(1'b0),
     .i_rvalid (1'b0),
@@ -102,7 +102,7 @@ bind cbf_axi_rf_rd cbf_cover_axi #(
     .i_arready(i_arready),
     .i_rvalid (i_rvalid),
     .i_rready (o_rready),
-    .i_rerror (i_rresp[1])
+    .i_rerror (i_r.resp[1])
 );
 
 `endif

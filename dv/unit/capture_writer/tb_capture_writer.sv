@@ -2,6 +2,7 @@
 
 module tb_capture_writer;
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
 
   localparam int NC = NUM_CHANNELS;
   localparam int RB = ROW_BEATS;
@@ -119,24 +120,13 @@ module tb_capture_writer;
   logic    [          OUT_W-1:0] outstanding;
   logic                          awvalid;
   logic                          awready;
-  addr_t                         awaddr;
-  logic    [      AXI_LEN_W-1:0] awlen;
-  logic    [                2:0] awsize;
-  logic    [                1:0] awburst;
-  logic    [       AXI_ID_W-1:0] awid;
-  logic                          awlock;
-  logic    [                3:0] awcache;
-  logic    [                2:0] awprot;
-  logic    [                3:0] awqos;
+  axi_aw_t                       axi_aw;
   logic                          wvalid;
   logic                          wready;
-  beat_t                         wdata;
-  logic    [     AXI_STRB_W-1:0] wstrb;
-  logic                          wlast;
+  axi_w_t                        axi_w;
   logic                          bvalid;
   logic                          bready;
-  logic    [       AXI_ID_W-1:0] bid;
-  logic    [                1:0] bresp;
+  axi_b_t                        axi_b;
   logic                          claim_valid;
   logic    [         SLOT_W-1:0] claim_slot;
   logic                          free_valid;
@@ -200,24 +190,13 @@ module tb_capture_writer;
       .o_outstanding    (outstanding),
       .o_awvalid        (awvalid),
       .i_awready        (awready),
-      .o_awaddr         (awaddr),
-      .o_awlen          (awlen),
-      .o_awsize         (awsize),
-      .o_awburst        (awburst),
-      .o_awid           (awid),
-      .o_awlock         (awlock),
-      .o_awcache        (awcache),
-      .o_awprot         (awprot),
-      .o_awqos          (awqos),
+      .o_aw             (axi_aw),
       .o_wvalid         (wvalid),
       .i_wready         (wready),
-      .o_wdata          (wdata),
-      .o_wstrb          (wstrb),
-      .o_wlast          (wlast),
+      .o_w              (axi_w),
       .i_bvalid         (bvalid),
       .o_bready         (bready),
-      .i_bid            (bid),
-      .i_bresp          (bresp)
+      .i_b              (axi_b)
   );
 
   cbf_acq_ring u_ring (
@@ -784,19 +763,21 @@ module tb_capture_writer;
 
   function automatic void memory_sample();
     if (awvalid && awready) begin
-      if (awsize != 3'd6 || awburst != 2'b01 || awid != '0 || awcache != 4'b0011 || awlock != 1'b0
-          || awprot != 3'b000 || awqos != 4'd0) begin
+      if (axi_aw.size != 3'd6 || axi_aw.burst != 2'b01 || axi_aw.id != '0
+          || axi_aw.cache != 4'b0011 || axi_aw.lock != 1'b0 || axi_aw.prot != 3'b000
+          || axi_aw.qos != 4'd0) begin
         fail("AW attributes differ from the fixed ones");
       end
-      if (int'(awlen) >= MAX_BURST || awaddr[5:0] != '0
-          || int'(awaddr[11:0]) + (int'(awlen) + 1) * BEAT_BYTES > 4096) begin
-        fail($sformatf("burst at %h len %0d misaligned, too long or across 4 KiB", awaddr, awlen));
+      if (int'(axi_aw.len) >= MAX_BURST || axi_aw.addr[5:0] != '0
+          || int'(axi_aw.addr[11:0]) + (int'(axi_aw.len) + 1) * BEAT_BYTES > 4096) begin
+        fail($sformatf(
+             "burst at %h len %0d misaligned, too long or across 4 KiB", axi_aw.addr, axi_aw.len));
       end
-      aw_q.push_back('{addr: longint'(awaddr), len: int'(awlen)});
+      aw_q.push_back('{addr: longint'(axi_aw.addr), len: int'(axi_aw.len)});
     end
     if (wvalid && wready) begin
-      w_q.push_back('{data: wdata, strb: wstrb, last: wlast});
-      if (wlast) w_bursts_in_q++;
+      w_q.push_back('{data: axi_w.data, strb: axi_w.strb, last: axi_w.last});
+      if (axi_w.last) w_bursts_in_q++;
     end
     if (bvalid && bready) begin
       b_s b;
@@ -817,17 +798,17 @@ module tb_capture_writer;
     aw_go = aw_stall_left == 0 && chance(aw_percent);
     w_go  = w_stall_left == 0 && chance(w_percent);
     if (wait_aw && aw_q.size() <= w_bursts_in_q) w_go = 1'b0;
-    awready <= aw_go;
-    wready  <= w_go;
-    bid     <= '0;
+    awready  <= aw_go;
+    wready   <= w_go;
+    axi_b.id <= '0;
     if (bvalid && !bready) begin
       // held
     end else if (b_q.size() > 0 && b_q[0].due <= cycle) begin
       bvalid <= 1'b1;
-      bresp  <= b_q[0].resp;
+      axi_b.resp <= b_q[0].resp;
     end else begin
       bvalid <= 1'b0;
-      bresp  <= 2'b00;
+      axi_b.resp <= 2'b00;
     end
   endtask
 
@@ -901,8 +882,8 @@ module tb_capture_writer;
     awready <= 1'b0;
     wready <= 1'b0;
     bvalid <= 1'b0;
-    bresp <= 2'b00;
-    bid <= '0;
+    axi_b.resp <= 2'b00;
+    axi_b.id <= '0;
     claim_valid <= 1'b0;
     free_valid <= 1'b0;
   endtask
@@ -1042,8 +1023,8 @@ module tb_capture_writer;
     awready = 1'b0;
     wready = 1'b0;
     bvalid = 1'b0;
-    bresp = 2'b00;
-    bid = '0;
+    axi_b.resp = 2'b00;
+    axi_b.id = '0;
     claim_valid = 1'b0;
     free_valid = 1'b0;
     claim_slot = '0;

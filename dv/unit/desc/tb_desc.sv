@@ -2,6 +2,7 @@
 
 module tb_desc;
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
 
   localparam int NUM_OUTPUTS = 54;
   localparam int NUM_INPUTS = 44;
@@ -113,41 +114,19 @@ module tb_desc;
   // AXI
   logic awvalid;
   logic awready;
-  addr_t awaddr;
-  logic [AXI_LEN_W-1:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [AXI_ID_W-1:0] awid;
-  logic awlock;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic [3:0] awqos;
+  axi_aw_t axi_aw;
   logic wvalid;
   logic wready;
-  beat_t wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
+  axi_w_t axi_w;
   logic bvalid;
   logic bready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
+  axi_b_t axi_b;
   logic arvalid;
   logic arready;
-  addr_t araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [AXI_ID_W-1:0] arid;
-  logic arlock;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic [3:0] arqos;
+  axi_ar_t axi_ar;
   logic rvalid;
   logic rready;
-  logic [AXI_ID_W-1:0] rid;
-  beat_t rdata;
-  logic [1:0] rresp;
-  logic rlast;
+  axi_r_t axi_r;
 
   cbf_desc #(
       .COUNT_W(COUNT_W)
@@ -245,41 +224,19 @@ module tb_desc;
       .o_rd_beat_last   (rd_beat_last),
       .o_awvalid        (awvalid),
       .i_awready        (awready),
-      .o_awaddr         (awaddr),
-      .o_awlen          (awlen),
-      .o_awsize         (awsize),
-      .o_awburst        (awburst),
-      .o_awid           (awid),
-      .o_awlock         (awlock),
-      .o_awcache        (awcache),
-      .o_awprot         (awprot),
-      .o_awqos          (awqos),
+      .o_aw             (axi_aw),
       .o_wvalid         (wvalid),
       .i_wready         (wready),
-      .o_wdata          (wdata),
-      .o_wstrb          (wstrb),
-      .o_wlast          (wlast),
+      .o_w              (axi_w),
       .i_bvalid         (bvalid),
       .o_bready         (bready),
-      .i_bid            (bid),
-      .i_bresp          (bresp),
+      .i_b              (axi_b),
       .o_arvalid        (arvalid),
       .i_arready        (arready),
-      .o_araddr         (araddr),
-      .o_arlen          (arlen),
-      .o_arsize         (arsize),
-      .o_arburst        (arburst),
-      .o_arid           (arid),
-      .o_arlock         (arlock),
-      .o_arcache        (arcache),
-      .o_arprot         (arprot),
-      .o_arqos          (arqos),
+      .o_ar             (axi_ar),
       .i_rvalid         (rvalid),
       .o_rready         (rready),
-      .i_rid            (rid),
-      .i_rdata          (rdata),
-      .i_rresp          (rresp),
-      .i_rlast          (rlast)
+      .i_r              (axi_r)
   );
 
   // Clock
@@ -308,32 +265,32 @@ module tb_desc;
   always_comb begin
     out_bits = '0;
     out_bits[0*32+:32] = 32'(awvalid);
-    out_bits[1*32+:32] = awaddr[31:0];
-    out_bits[2*32+:32] = 32'(awaddr[AXI_ADDR_W-1:32]);
-    out_bits[3*32+:32] = 32'(awlen);
-    out_bits[4*32+:32] = 32'(awsize);
-    out_bits[5*32+:32] = 32'(awburst);
-    out_bits[6*32+:32] = 32'(awid);
-    out_bits[7*32+:32] = 32'(awlock);
-    out_bits[8*32+:32] = 32'(awcache);
-    out_bits[9*32+:32] = 32'(awprot);
-    out_bits[10*32+:32] = 32'(awqos);
+    out_bits[1*32+:32] = axi_aw.addr[31:0];
+    out_bits[2*32+:32] = 32'(axi_aw.addr[AXI_ADDR_W-1:32]);
+    out_bits[3*32+:32] = 32'(axi_aw.len);
+    out_bits[4*32+:32] = 32'(axi_aw.size);
+    out_bits[5*32+:32] = 32'(axi_aw.burst);
+    out_bits[6*32+:32] = 32'(axi_aw.id);
+    out_bits[7*32+:32] = 32'(axi_aw.lock);
+    out_bits[8*32+:32] = 32'(axi_aw.cache);
+    out_bits[9*32+:32] = 32'(axi_aw.prot);
+    out_bits[10*32+:32] = 32'(axi_aw.qos);
     out_bits[11*32+:32] = 32'(wvalid);
-    out_bits[12*32+:32] = wstrb[31:0];
-    out_bits[13*32+:32] = wstrb[63:32];
-    out_bits[14*32+:32] = 32'(wlast);
+    out_bits[12*32+:32] = axi_w.strb[31:0];
+    out_bits[13*32+:32] = axi_w.strb[63:32];
+    out_bits[14*32+:32] = 32'(axi_w.last);
     out_bits[15*32+:32] = 32'(bready);
     out_bits[16*32+:32] = 32'(arvalid);
-    out_bits[17*32+:32] = araddr[31:0];
-    out_bits[18*32+:32] = 32'(araddr[AXI_ADDR_W-1:32]);
-    out_bits[19*32+:32] = 32'(arlen);
-    out_bits[20*32+:32] = 32'(arsize);
-    out_bits[21*32+:32] = 32'(arburst);
-    out_bits[22*32+:32] = 32'(arid);
-    out_bits[23*32+:32] = 32'(arlock);
-    out_bits[24*32+:32] = 32'(arcache);
-    out_bits[25*32+:32] = 32'(arprot);
-    out_bits[26*32+:32] = 32'(arqos);
+    out_bits[17*32+:32] = axi_ar.addr[31:0];
+    out_bits[18*32+:32] = 32'(axi_ar.addr[AXI_ADDR_W-1:32]);
+    out_bits[19*32+:32] = 32'(axi_ar.len);
+    out_bits[20*32+:32] = 32'(axi_ar.size);
+    out_bits[21*32+:32] = 32'(axi_ar.burst);
+    out_bits[22*32+:32] = 32'(axi_ar.id);
+    out_bits[23*32+:32] = 32'(axi_ar.lock);
+    out_bits[24*32+:32] = 32'(axi_ar.cache);
+    out_bits[25*32+:32] = 32'(axi_ar.prot);
+    out_bits[26*32+:32] = 32'(axi_ar.qos);
     out_bits[27*32+:32] = 32'(rready);
     out_bits[28*32+:32] = 32'(img_aw_ready);
     out_bits[29*32+:32] = 32'(img_w_ready);
@@ -378,8 +335,8 @@ module tb_desc;
   // The call's result is needed in the same edge, so it takes a blocking assignment
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
-    status = desc_step(out_bits, wdata, cfg_bits, coef_set_bits, in_bits, rdata_bits, img_wdata_bits,
-                       coef_bits);
+    status = desc_step(out_bits, axi_w.data, cfg_bits, coef_set_bits, in_bits, rdata_bits,
+                       img_wdata_bits, coef_bits);
 
     rst_n <= word_in(0) [0];
     enable <= word_in(1) [0];
@@ -417,14 +374,14 @@ module tb_desc;
     awready <= word_in(34) [0];
     wready <= word_in(35) [0];
     bvalid <= word_in(36) [0];
-    bid <= word_in(37) [AXI_ID_W-1:0];
-    bresp <= word_in(38) [1:0];
+    axi_b.id <= word_in(37) [AXI_ID_W-1:0];
+    axi_b.resp <= word_in(38) [1:0];
     arready <= word_in(39) [0];
     rvalid <= word_in(40) [0];
-    rid <= word_in(41) [AXI_ID_W-1:0];
-    rresp <= word_in(42) [1:0];
-    rlast <= word_in(43) [0];
-    rdata <= rdata_bits;
+    axi_r.id <= word_in(41) [AXI_ID_W-1:0];
+    axi_r.resp <= word_in(42) [1:0];
+    axi_r.last <= word_in(43) [0];
+    axi_r.data <= rdata_bits;
 
     if (status == 1) begin
       $display("PASS desc");

@@ -3,6 +3,7 @@
 
 module tb_sched;
   import cbf_pkg::*;
+  import cbf_axi_pkg::*;
 
   localparam int NUM_OBS = 44;
   localparam int NUM_DRV = 31;
@@ -107,21 +108,10 @@ module tb_sched;
   // RF memory
   logic arvalid;
   logic arready;
-  addr_t araddr;
-  logic [AXI_LEN_W-1:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [AXI_ID_W-1:0] arid;
-  logic arlock;
-  logic [3:0] arcache;
-  logic [2:0] arprot;
-  logic [3:0] arqos;
+  axi_ar_t axi_ar;
   logic rvalid;
   logic rready;
-  logic [AXI_ID_W-1:0] rid;
-  beat_t rdata;
-  logic [1:0] rresp;
-  logic rlast;
+  axi_r_t axi_r;
 
   // Performance
   logic perf_busy;
@@ -183,21 +173,10 @@ module tb_sched;
       .i_dp_credit           (credit),
       .o_rf_arvalid          (arvalid),
       .i_rf_arready          (arready),
-      .o_rf_araddr           (araddr),
-      .o_rf_arlen            (arlen),
-      .o_rf_arsize           (arsize),
-      .o_rf_arburst          (arburst),
-      .o_rf_arid             (arid),
-      .o_rf_arlock           (arlock),
-      .o_rf_arcache          (arcache),
-      .o_rf_arprot           (arprot),
-      .o_rf_arqos            (arqos),
+      .o_rf_ar               (axi_ar),
       .i_rf_rvalid           (rvalid),
       .o_rf_rready           (rready),
-      .i_rf_rid              (rid),
-      .i_rf_rdata            (rdata),
-      .i_rf_rresp            (rresp),
-      .i_rf_rlast            (rlast),
+      .i_rf_r                (axi_r),
       .o_perf_busy           (perf_busy),
       .o_perf_starved        (perf_starved),
       .o_perf_stall_rows     (perf_stall_rows),
@@ -325,10 +304,19 @@ module tb_sched;
     obs_bits[20*32+:32] = 32'(dp_abort_valid);
     obs_bits[21*32+:32] = 32'(dp_abort_tag);
     obs_bits[22*32+:32] = 32'(arvalid);
-    obs_bits[23*32+:32] = araddr[31:0];
-    obs_bits[24*32+:32] = 32'(araddr[AXI_ADDR_W-1:32]);
-    obs_bits[25*32+:32] = 32'(arlen);
-    obs_bits[26*32+:32] = {11'd0, arqos, arprot, arcache, arlock, arid, arburst, arsize};
+    obs_bits[23*32+:32] = axi_ar.addr[31:0];
+    obs_bits[24*32+:32] = 32'(axi_ar.addr[AXI_ADDR_W-1:32]);
+    obs_bits[25*32+:32] = 32'(axi_ar.len);
+    obs_bits[26*32+:32] = {
+      11'd0,
+      axi_ar.qos,
+      axi_ar.prot,
+      axi_ar.cache,
+      axi_ar.lock,
+      axi_ar.id,
+      axi_ar.burst,
+      axi_ar.size
+    };
     obs_bits[27*32+:32] = 32'(rready);
     obs_bits[28*32+:32] = {
       27'd0, perf_angle, perf_stall_out, perf_stall_rows, perf_starved, perf_busy
@@ -379,10 +367,7 @@ module tb_sched;
     credit = 1'b0;
     arready = 1'b0;
     rvalid = 1'b0;
-    rid = '0;
-    rdata = '0;
-    rresp = '0;
-    rlast = 1'b0;
+    axi_r = '0;
   end
 
   always @(posedge clk) begin
@@ -426,10 +411,10 @@ module tb_sched;
 
     arready <= drv_bits[25*32];
     rvalid <= drv_bits[26*32];
-    rresp <= drv_bits[27*32+:2];
-    rlast <= drv_bits[28*32];
-    rid <= AXI_ID_W'(drv_bits[29*32+:32]);
-    rdata <= rdata_bits;
+    axi_r.resp <= drv_bits[27*32+:2];
+    axi_r.last <= drv_bits[28*32];
+    axi_r.id <= AXI_ID_W'(drv_bits[29*32+:32]);
+    axi_r.data <= rdata_bits;
 
     if (finished != 0) begin
       if (sc_finish() != 0) $fatal(1, "scheduler test failed");
