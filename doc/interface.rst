@@ -944,8 +944,12 @@ Settled cases
      - every descriptor with a valid count takes one, invalid ones included; a
        descriptor that halts the engine takes none and writes no record
    * - record write error
-     - the engine halts with ``HALT_CAUSE`` = 2 and ``CPL_HEAD`` stays;
-       ``CNT_ENSEMBLES`` is not counted for that record
+     - the engine halts with ``HALT_CAUSE`` = 2. The failed record is not written
+       again and takes no entry: ``CPL_HEAD`` stays, so the next record goes into
+       the same entry, and ``CNT_ENSEMBLES`` is not counted for it. Ensembles that
+       started before the halt run on and write their records. The descriptor
+       waiting to start and every later one wait for ``CTRL.RESUME``, also when
+       the failed record handed its entry back
    * - ``CNT_DISCARDED``
      - counts only acquisitions that hold a slot; ``IRQ_STATUS.DISCARD`` is set when
        at least one is counted

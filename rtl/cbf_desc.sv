@@ -209,8 +209,10 @@ module cbf_desc
     tail_ord_r <= tail_taken_2_r + ord_t'(tail_remain_r);
   end
 
-  // Epochs, banks and tickets
+  // Epochs, banks and tickets. A halt holds back the staged descriptor too, because a
+  // failed record write hands its completion entry back and would otherwise admit it.
   logic      admit;
+  logic      admit_staged;
   tag_t      next_tag;
   logic      open_valid;
   ens_info_t open_info;
@@ -253,7 +255,7 @@ module cbf_desc
       .i_cfg_ready      (i_cfg_ready),
       .i_bank_free_valid(bank_free_valid),
       .i_bank_free      (bank_free),
-      .i_admit          (admit),
+      .i_admit          (admit_staged),
       .i_next_tag       (next_tag),
       .o_open_valid     (open_valid),
       .o_open_info      (open_info),
@@ -330,6 +332,7 @@ module cbf_desc
 
   assign o_halted     = halted_r;
   assign o_halt_cause = halt_cause_r;
+  assign admit_staged = admit && !halted_r;
 
   // Saturated pixels counted as they are reported
   always_ff @(posedge i_clk) begin
