@@ -294,11 +294,28 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
    * - ``top_stream``
      - both
      - back-to-back 8-angle ensembles at 20 kHz PRF under backpressure with no
-       acquisition dropped, and the sustained figures
+       acquisition dropped, the sustained figures and the use of every AXI channel
    * - ``top_single``
      - both
      - single-angle ensembles back to back, each with its own descriptor, and the
        record interrupt
+   * - ``top_gsps``
+     - both
+     - 2,560-sample acquisitions at 7.0 GSPS (one every 22,470 cycles) through four
+       8-angle ensembles under backpressure, no acquisition dropped, and over the
+       three after the first the cycles per angle, the array busy fraction and the
+       use of every AXI channel. The reduced build gets its acquisitions every 3,500
+       frames and checks no speed figure.
+   * - ``top_overload``
+     - both
+     - acquisitions back to back with every frame valid until the ring overflows,
+       whole acquisitions dropped and counted, each dropped angle in its record's
+       mask, then a 20 kHz stream with no drop after its first ensemble, and 64 free
+       slots once the queue has drained
+   * - ``top_reconfig``
+     - both
+     - a streamed run in which every ensemble has other angles, ``K``, F-number,
+       grid and output shift than the one before
    * - ``top_corners``
      - small
      - delays before time zero and past the acquisition, masked elements, a
@@ -309,12 +326,18 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
      - error responses on the RF and image ports, invalid descriptors, a capture FIFO
        overflow, a full ring and a descriptor read error
    * - ``top_abort``
-     - small
+     - both
      - the time from an RF read error or an image write error to the aborted record
        and to the next ensemble's first band
    * - ``top_cpl_error``
      - small
      - an error response on a completion record write, the halt and the resumed record
+   * - ``top_cpl_error_queue``
+     - small
+     - a record write error with two ensembles started behind the failed one and two
+       more queued. The halt, ``CPL_HEAD`` and ``CNT_ENSEMBLES`` are checked, no
+       ensemble may start while halted, and every ensemble behind is bit-exact after
+       ``CTRL.RESUME``.
    * - ``top_disarm``
      - small
      - ``CTRL.DISARM`` while arming, in mid-acquisition and between acquisitions
@@ -325,6 +348,27 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
        set. Frames and an ``ARM`` during the wait are ignored, and ``STATUS`` keeps
        the old epoch until the arming is sent. A later arming waits while the engine
        runs.
+   * - ``top_epoch_pattern``
+     - small
+     - four 8-angle descriptors queued, re-armed after 12 starts and again after 8
+       starts of the second epoch, once with the engine held off and once with it
+       running. Every arming completes and every image and record is compared.
+   * - ``top_arm_cpl_error``
+     - small
+     - the record write of the older epoch's last ensemble fails while an arming waits
+       for a coefficient set. The arming completes on the halted engine, nothing
+       starts before ``CTRL.RESUME``, and both later epochs beamform with their own
+       tables.
+   * - ``top_arm_wait_reset``
+     - small
+     - a frame-domain reset while an arming waits for a coefficient set cancels the
+       arming. No epoch starts when the set frees, starts are ignored, and the next
+       ``ARM`` takes the registers as they are.
+   * - ``top_arm_wait_disarm``
+     - small
+     - a ``CTRL.DISARM`` while an arming waits for a coefficient set is held until the
+       wait ends, and the epoch then starts and ends with no start in it.
+       ``STATUS.ARMING`` stays set until then.
    * - ``top_reset``
      - small
      - each reset alone in mid-traffic, re-arming, a bit-exact ensemble after each,

@@ -72,6 +72,9 @@ struct ErrorRule {
   int hits = 0;
 };
 
+// Channels of one port, in the order of the handshake counts
+enum Channel { kChannelAw, kChannelW, kChannelB, kChannelAr, kChannelR, kNumChannels };
+
 struct AxiKnobs {
   int awready_percent = 100;
   int wready_percent = 100;
@@ -124,6 +127,8 @@ class AxiPort {
   uint64_t read_bursts() const { return read_bursts_; }
   uint64_t write_beats() const { return write_beats_; }
   uint64_t read_beats() const { return read_beats_; }
+  // Handshakes on each channel since the start of the run
+  uint64_t transfers(Channel c) const { return transfers_[c]; }
 
   // One core-clock edge. in_reset says the block saw i_rst_n low at this edge and
   // reset_edge counts the reset edges before it.
@@ -141,6 +146,11 @@ class AxiPort {
 
     const AxiIn seen = drive_;
     if (have_prev_) check_stable(out);
+    transfers_[kChannelAw] += out.awvalid && seen.awready;
+    transfers_[kChannelW] += out.wvalid && seen.wready;
+    transfers_[kChannelB] += seen.bvalid && out.bready;
+    transfers_[kChannelAr] += out.arvalid && seen.arready;
+    transfers_[kChannelR] += seen.rvalid && out.rready;
 
     if (out.awvalid && seen.awready) accept_aw(out);
     if (out.wvalid && seen.wready) accept_w(out);
@@ -416,6 +426,7 @@ class AxiPort {
   uint64_t aw_count_ = 0, ar_count_ = 0;
   uint64_t write_bursts_ = 0, read_bursts_ = 0, write_beats_ = 0, read_beats_ = 0;
   size_t max_reads_ = 0;
+  uint64_t transfers_[kNumChannels]{};
 };
 
 }  // namespace top

@@ -206,6 +206,19 @@ void Harness::backpressure(int level) {
   }
 }
 
+void Harness::stream_backpressure() {
+  for (AxiPort* p : {&rf_, &img_}) {
+    AxiKnobs& k = p->knobs();
+    k = AxiKnobs{};
+    k.awready_percent = int(rng_.range(80, 95));
+    k.wready_percent = int(rng_.range(80, 95));
+    k.arready_percent = int(rng_.range(80, 95));
+    k.rvalid_percent = int(rng_.range(80, 95));
+    k.bvalid_percent = int(rng_.range(80, 95));
+    k.extra_max = 16;
+  }
+}
+
 void Harness::configure(const Setup& s) {
   setup_ = s;
   using namespace cbf::reg;
@@ -396,6 +409,63 @@ void Harness::check_irq() {
   if (irq_level_ != model_.irq()) log_.error("o_irq %d, expected %d", int(irq_level_), int(model_.irq()));
 }
 
+void Harness::notef(const char* format, ...) {
+  char line[1024];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(line, sizeof(line), format, args);
+  va_end(args);
+  notes_.push_back(line);
+}
+
+ChannelCounts Harness::channel_counts() const {
+  ChannelCounts c;
+  c.cycle = now_;
+  for (int k = 0; k < kNumChannels; k++) {
+    c.rf[k] = rf_.transfers(Channel(k));
+    c.img[k] = img_.transfers(Channel(k));
+  }
+  return c;
+}
+
+void Harness::channel_use(const ChannelCounts& from, const ChannelCounts& to, const std::string& label, bool check) {
+  static const char* const names[kNumChannels] = {"AW", "W", "B", "AR", "R"};
+  if (to.cycle <= from.cycle) {
+    log_.error("test: channel use over an empty window (cycles %llu to %llu)", ull(from.cycle), ull(to.cycle));
+    return;
+  }
+  double cycles = double(to.cycle - from.cycle);
+  std::string line = label + ": channel use over " + std::to_string(to.cycle - from.cycle) + " cycles:";
+  for (int port = 0; port < 2; port++) {
+    const uint64_t* a = port == 0 ? from.rf : from.img;
+    const uint64_t* b = port == 0 ? to.rf : to.img;
+    line += port == 0 ? " rf" : ", img";
+    for (int k = 0; k < kNumChannels; k++) {
+      double use = double(b[k] - a[k]) / cycles;
+      char field[32];
+      std::snprintf(field, sizeof(field), " %s %.1f%%", names[k], 100.0 * use);
+      line += field;
+      if (check && use > kMaxChannelUse) {
+        log_.error("%s: %s %s channel used in %.1f%% of %.0f cycles, above %.0f%%", label.c_str(),
+                   port == 0 ? "rf" : "img", names[k], 100.0 * use, cycles, 100.0 * kMaxChannelUse);
+      }
+    }
+  }
+  line += check ? " (limit " + std::to_string(int(100.0 * kMaxChannelUse + 0.5)) + "%)" : " (not checked)";
+  note(line);
+}
+
+uint64_t Harness::acquisitions_written(const cbf::Record& r) const {
+  uint64_t last = 0;
+  for (uint32_t a = 0; a < r.num_angles; a++) {
+    uint32_t seq = uint32_t(r.first_seq) + a;
+    if (model_.fate(r.epoch, seq) != 'C') continue;
+    auto it = slot_written_.find(model_.slot_of(r.epoch, seq));
+    if (it != slot_written_.end()) last = std::max(last, it->second);
+  }
+  return last;
+}
+
 void Harness::expect_statuses(size_t first, const std::vector<int>& statuses) {
   for (size_t i = 0; i < statuses.size(); i++) {
     if (first + i >= records_.size()) {
@@ -427,6 +497,8 @@ void Harness::core_reset(int cycles, bool start_after) {
   track_epoch_ = 0;
   track_seq_ = 0;
   record_beats_.clear();
+  record_beat_cycles_.clear();
+  slot_written_.clear();
   records_in_flight_ = 0;
   hold_posts_ = false;
   held_posts_.clear();
@@ -701,6 +773,7 @@ void Harness::w_written(AxiPort& port, const Burst& b, uint64_t addr, const uint
   if (&port != &img_ || !address_checks_) return;
   if (in_cpl_ring(addr)) {
     record_beats_[addr].assign(bytes, bytes + kRecordBytes);
+    record_beat_cycles_[addr] = now_;
     // A record never goes out before the last image write response of its ensemble
     uint16_t index = uint16_t(bytes[4] | bytes[5] << 8);
     auto it = image_bursts_.find(index);
@@ -724,6 +797,7 @@ void Harness::b_done(AxiPort& port, const Burst& b) {
       int slot = int((b.addr - setup_.acq_base) / kSlotBytes);
       auto it = slot_writes_.find(slot);
       if (it != slot_writes_.end() && it->second > 0) it->second--;
+      slot_written_[slot] = now_;
     }
     return;
   }
@@ -833,6 +907,9 @@ void Harness::on_record(uint64_t addr, const uint8_t* bytes, bool failed) {
   RecordSeen r;
   r.record = seen;
   r.cycle = now_;
+  r.channels = channel_counts();
+  auto beat_cycle = record_beat_cycles_.find(addr);
+  if (beat_cycle != record_beat_cycles_.end()) r.data_cycle = beat_cycle->second;
   r.image_checked = res.image_written;
   r.write_failed = failed;
   records_.push_back(r);
@@ -974,6 +1051,26 @@ cbf::EnsembleParams default_params(int num_angles, uint64_t image_base) {
   p.out_shift = 2;
   p.image_base = image_base;
   hann_window(p);
+  return p;
+}
+
+cbf::EnsembleParams fan_params(uint64_t image_base, int num_angles, int rows, double first_degrees,
+                               double step_degrees) {
+  cbf::EnsembleParams p = default_params(num_angles, image_base);
+  for (int a = 0; a < num_angles; a++) set_angle(p, a, first_degrees + step_degrees * a);
+  p.row_count = rows;
+  return p;
+}
+
+cbf::EnsembleParams eight_angle_params(uint64_t image_base, int rows) {
+  // Alternating large and small angles shortens the stalls at angle changes
+  static const double angles[8] = {-20.0, 20.0, -5.0, 5.0, -15.0, 15.0, -10.0, 10.0};
+  cbf::EnsembleParams p = default_params(8, image_base);
+  for (int a = 0; a < 8; a++) set_angle(p, a, angles[a]);
+  p.k = 4 << 12;  // 4.0
+  p.fnum = 16;    // 1.0
+  p.row_count = rows;
+  p.out_shift = 4;
   return p;
 }
 

@@ -34,10 +34,22 @@ struct Setup {
   uint32_t mask[4]{};
 };
 
+// Handshakes on every channel of both ports up to a cycle
+struct ChannelCounts {
+  uint64_t cycle = 0;
+  uint64_t rf[kNumChannels]{};
+  uint64_t img[kNumChannels]{};
+};
+
+// Highest share of a channel's cycles that the streamed use cases may take
+constexpr double kMaxChannelUse = 0.70;
+
 // One record as the block wrote it, with the model's verdict
 struct RecordSeen {
   cbf::Record record;
   uint64_t cycle = 0;
+  uint64_t data_cycle = 0;  // of its data beat
+  ChannelCounts channels;  // when the record's write response arrived
   bool image_checked = false;
   bool write_failed = false;  // answered with an error response, so never in memory
 };
@@ -69,6 +81,8 @@ class Harness : public AxiPort::Hooks {
 
   Setup standard_setup();
   void backpressure(int level);
+  // Random stalls on every channel, light enough for capture at the full frame rate
+  void stream_backpressure();
   void configure(const Setup& s);
   void write_coefficients(const int16_t coef[cbf::kCoefSets][cbf::kNumTaps]);
   void arm(bool enable = true);
@@ -87,6 +101,14 @@ class Harness : public AxiPort::Hooks {
   void check_registers();
   void check_memory();
   void check_irq();
+
+  // Channel use between two counts, each channel's handshakes over the cycles between,
+  // noted for the summary. With check set, a use above kMaxChannelUse is an error.
+  ChannelCounts channel_counts() const;
+  void channel_use(const ChannelCounts& from, const ChannelCounts& to, const std::string& label, bool check = true);
+
+  // Last capture write response of a record's captured acquisitions, 0 when none
+  uint64_t acquisitions_written(const cbf::Record& r) const;
 
   // What the test set out to provoke, checked on the records seen from `first` on
   void expect_statuses(size_t first, const std::vector<int>& statuses);
@@ -115,12 +137,15 @@ class Harness : public AxiPort::Hooks {
   bool small() const { return num_channels_ == 16; }
   uint64_t slot_address(int slot) const { return setup_.acq_base + uint64_t(slot) * (1u << 20); }
   uint64_t image_address(int index) const { return 0x45'0000'0000ull + uint64_t(index) * (2u << 20); }
+  // Twelve image buffers in turn, for tests that never have more in flight
+  uint64_t next_image() { return image_address(next_image_++ % 12); }
   void set_watchdog(uint64_t cycles) { watchdog_ = cycles; }
   // For a harness self-test against a stand-in for the block
   void set_address_checks(bool on) { address_checks_ = on; }
   void set_final_checks(bool on) { final_checks_ = on; }
   void set_model_registers(bool on) { model_registers_ = on; }
   void note(const std::string& line) { notes_.push_back(line); }
+  void notef(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void watch(std::function<void(const PortEvent&)> observer) { observer_ = std::move(observer); }
   bool in_completion_ring(uint64_t addr) const { return in_cpl_ring(addr); }
   // Descriptor index of the image holding addr, or -1
@@ -233,6 +258,8 @@ class Harness : public AxiPort::Hooks {
   bool hold_posts_ = false;
   std::vector<std::pair<uint32_t, uint32_t>> held_posts_;
   std::map<uint64_t, std::vector<uint8_t>> record_beats_;  // completion entry -> bytes as written
+  std::map<uint64_t, uint64_t> record_beat_cycles_;        // completion entry -> cycle of its data beat
+  std::map<int, uint64_t> slot_written_;                   // slot -> last capture write response
   int records_in_flight_ = 0;  // record bursts between AW and B
 
   // Start frame planned for the first frame-clock cycle after a core reset
@@ -247,6 +274,7 @@ class Harness : public AxiPort::Hooks {
   uint32_t track_epoch_ = 0;
   uint32_t track_seq_ = 0;
 
+  int next_image_ = 0;
   uint64_t pixels_checked_ = 0;
   uint64_t register_reads_checked_ = 0;
   uint64_t slot_bytes_checked_ = 0;
@@ -272,6 +300,11 @@ Perf read_perf(Harness& h);
 
 // Helpers for descriptors
 cbf::EnsembleParams default_params(int num_angles, uint64_t image_base);
+// Angles from first_degrees in equal steps, on the default grid cut to `rows`
+cbf::EnsembleParams fan_params(uint64_t image_base, int num_angles, int rows, double first_degrees,
+                               double step_degrees);
+// The eight angles of the streamed use cases at K = 4 and F-number 1
+cbf::EnsembleParams eight_angle_params(uint64_t image_base, int rows);
 void set_angle(cbf::EnsembleParams& p, int angle, double degrees);
 void hann_window(cbf::EnsembleParams& p);
 bool load_coefficients(const std::string& path, Setup* s);

@@ -153,6 +153,7 @@ void top::test_main(Harness& h) {
   if (h.rf().error_hits() != 1 || h.img().error_hits() != 2) {
     h.log().error("errors injected: rf %d, img %d, expected 1 and 2", h.rf().error_hits(), h.img().error_hits());
   }
+  h.watch(nullptr);
 }
 
 static const top::TestRegistration registration("top_abort", top::test_main);

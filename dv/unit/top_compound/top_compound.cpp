@@ -6,19 +6,6 @@ namespace top { inline namespace top_compound { void test_main(Harness& h); } }
 
 namespace {
 
-// Alternating large and small angles shortens the stalls at angle changes
-const double kAngles[8] = {-20.0, 20.0, -5.0, 5.0, -15.0, 15.0, -10.0, 10.0};
-
-cbf::EnsembleParams compound_params(const top::Harness& h, int image, int rows) {
-  cbf::EnsembleParams p = top::default_params(8, h.image_address(image));
-  for (int a = 0; a < 8; a++) top::set_angle(p, a, kAngles[a]);
-  p.k = 4 << 12;  // 4.0
-  p.fnum = 16;    // 1.0
-  p.row_count = rows;
-  p.out_shift = 4;
-  return p;
-}
-
 std::string format(const char* f, double a, double b = 0, double c = 0, double d = 0) {
   char text[256];
   std::snprintf(text, sizeof(text), f, a, b, c, d);
@@ -58,7 +45,7 @@ void top::test_main(Harness& h) {
   wave.noise = 600;
   std::vector<uint16_t> streamed_index;
   for (int e = 0; e < streamed; e++) {
-    streamed_index.push_back(h.queue(compound_params(h, e, rows), false, uint32_t(e)));
+    streamed_index.push_back(h.queue(eight_angle_params(h.image_address(e), rows), false, uint32_t(e)));
   }
   h.acquire(8 * streamed, length, 3125, wave);
 
@@ -83,7 +70,9 @@ void top::test_main(Harness& h) {
 
   // Beamformer-bound: ensembles captured ahead, then the engine is enabled
   h.set_enable(false);
-  for (int e = streamed; e < streamed + ahead; e++) h.queue(compound_params(h, e, rows), false, uint32_t(e));
+  for (int e = streamed; e < streamed + ahead; e++) {
+    h.queue(eight_angle_params(h.image_address(e), rows), false, uint32_t(e));
+  }
   h.acquire(angles, length, length + 40, wave);
   h.wait_frames();
   h.quiesce(2000);

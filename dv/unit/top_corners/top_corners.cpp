@@ -4,17 +4,6 @@
 
 namespace top { inline namespace top_corners { void test_main(Harness& h); } }
 
-namespace {
-
-int image_index = 0;
-
-cbf::EnsembleParams params(top::Harness& h, int angles) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image_index++ % 12));
-  return p;
-}
-
-}  // namespace
-
 void top::test_main(Harness& h) {
   const int nc = h.num_channels();
   Setup s = h.standard_setup();
@@ -42,45 +31,45 @@ void top::test_main(Harness& h) {
   // offsets, a one-band tile, a first-row offset, a one-element aperture, a tile plus
   // one band, the largest accepted band span and one just over it, +-20 degrees
   {
-    cbf::EnsembleParams p = params(h, 1);
+    cbf::EnsembleParams p = default_params(1, h.next_image());
     p.t0 = 250 << 8;  // rows below about 250 read before time zero
     p.row_count = 320;
     add(p, 1);
   }
   {
-    cbf::EnsembleParams p = params(h, 1);
+    cbf::EnsembleParams p = default_params(1, h.next_image());
     p.t0 = -(200 << 8);  // rows above about 100 read past the 300-row acquisition
     p.row_count = 160;
     set_angle(p, 0, 7.0);
     add(p, 2);
   }
   {
-    cbf::EnsembleParams p = params(h, 1);
+    cbf::EnsembleParams p = default_params(1, h.next_image());
     p.row_count = 8;  // one band at the full size, row 0 included
     add(p, 3);
   }
   {
-    cbf::EnsembleParams p = params(h, 1);
+    cbf::EnsembleParams p = default_params(1, h.next_image());
     p.first_row = 37;
     p.row_count = 40;
     set_angle(p, 0, 10.0);
     add(p, 4);
   }
   {
-    cbf::EnsembleParams p = params(h, 1);
+    cbf::EnsembleParams p = default_params(1, h.next_image());
     p.fnum = 128;  // F = 8: one element up to row 48
     p.row_count = 64;
     add(p, 5);
   }
   {
-    cbf::EnsembleParams p = params(h, 1);
+    cbf::EnsembleParams p = default_params(1, h.next_image());
     p.row_count = 520;  // a full tile and one band
     set_angle(p, 0, -3.0);
     add(p, 6);
   }
   {
     // Largest accepted band span: F = 1/16 and K at the bound, then one code over it
-    cbf::EnsembleParams p = params(h, 1);
+    cbf::EnsembleParams p = default_params(1, h.next_image());
     set_angle(p, 0, 20.0);
     p.fnum = 1;
     // TX_ROWS grows with K through S, so the bound is found by search
@@ -95,12 +84,12 @@ void top::test_main(Harness& h) {
     if (!cbf::band_span_ok(p, nc)) h.log().error("test: K %u should be accepted", p.k);
     add(p, 7);
     p.k++;
-    p.image_base = h.image_address(image_index++ % 12);
+    p.image_base = h.next_image();
     if (cbf::band_span_ok(p, nc)) h.log().error("test: K %u should be rejected", p.k);
     add(p, 8);
   }
   {
-    cbf::EnsembleParams p = params(h, 2);
+    cbf::EnsembleParams p = default_params(2, h.next_image());
     set_angle(p, 0, 20.0);
     set_angle(p, 1, -20.0);
     p.row_count = 256;
@@ -118,7 +107,7 @@ void top::test_main(Harness& h) {
   h.arm();
   acquisitions = 0;
   {
-    cbf::EnsembleParams p = params(h, 3);
+    cbf::EnsembleParams p = default_params(3, h.next_image());
     set_angle(p, 0, -12.0);
     set_angle(p, 1, 0.0);
     set_angle(p, 2, 12.0);
@@ -143,7 +132,7 @@ void top::test_main(Harness& h) {
   h.apb().set_gap_max(3);
   acquisitions = 0;
   {
-    cbf::EnsembleParams p = params(h, 2);
+    cbf::EnsembleParams p = default_params(2, h.next_image());
     set_angle(p, 0, 4.0);
     set_angle(p, 1, -4.0);
     p.row_count = 600;
@@ -161,7 +150,7 @@ void top::test_main(Harness& h) {
   h.check_registers();
   acquisitions = 0;
   {
-    cbf::EnsembleParams p = params(h, 2);
+    cbf::EnsembleParams p = default_params(2, h.next_image());
     set_angle(p, 0, 20.0);
     set_angle(p, 1, -20.0);
     p.row_count = 4096;

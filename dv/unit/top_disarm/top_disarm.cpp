@@ -7,13 +7,8 @@ namespace top { inline namespace top_disarm { void test_main(Harness& h); } }
 
 namespace {
 
-int image_index = 0;
-
 cbf::EnsembleParams params(top::Harness& h, int angles) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image_index++ % 12));
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, 12.0 - 8.0 * a);
-  p.row_count = 256;
-  return p;
+  return top::fan_params(h.next_image(), angles, 256, 12.0, -8.0);
 }
 
 void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq, int status) {

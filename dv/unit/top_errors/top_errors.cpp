@@ -6,13 +6,8 @@ namespace top { inline namespace top_errors { void test_main(Harness& h); } }
 
 namespace {
 
-int image_index = 0;
-
 cbf::EnsembleParams params(top::Harness& h, int angles, int rows = 64) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image_index++ % 12));
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, -10.0 + 20.0 * a / std::max(1, angles - 1));
-  p.row_count = rows;
-  return p;
+  return top::fan_params(h.next_image(), angles, rows, -10.0, 20.0 / std::max(1, angles - 1));
 }
 
 }  // namespace

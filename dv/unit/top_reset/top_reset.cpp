@@ -7,13 +7,8 @@ namespace top { inline namespace top_reset { void test_main(Harness& h); } }
 
 namespace {
 
-int image_index = 0;
-
 cbf::EnsembleParams params(top::Harness& h, int angles, int rows) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image_index++ % 12));
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, 15.0 - 10.0 * a);
-  p.row_count = rows;
-  return p;
+  return top::fan_params(h.next_image(), angles, rows, 15.0, -10.0);
 }
 
 }  // namespace

@@ -10,24 +10,11 @@ namespace top { inline namespace top_stream { void test_main(Harness& h); } }
 
 namespace {
 
-// Alternating large and small angles shortens the stalls at angle changes
-const double kAngles[8] = {-20.0, 20.0, -5.0, 5.0, -15.0, 15.0, -10.0, 10.0};
-
 constexpr int kLength = 2560;
 constexpr int kPeriod = 3125;  // frames per acquisition at 20 kHz
 constexpr double kMaxCyclesPerAngle = 22470.0;
 constexpr double kMinBusy = 0.90;
 constexpr double kCoreHz = 479.85e6;  // the testbench's core clock
-
-cbf::EnsembleParams stream_params(const top::Harness& h, int image) {
-  cbf::EnsembleParams p = top::default_params(8, h.image_address(image));
-  for (int a = 0; a < 8; a++) top::set_angle(p, a, kAngles[a]);
-  p.k = 4 << 12;  // 4.0
-  p.fnum = 16;    // 1.0
-  p.row_count = kLength;
-  p.out_shift = 4;
-  return p;
-}
 
 std::string text(const char* format, ...) __attribute__((format(printf, 1, 2)));
 std::string text(const char* format, ...) {
@@ -75,7 +62,9 @@ void top::test_main(Harness& h) {
 
   h.configure(s);
   h.arm();
-  for (int e = 0; e < ensembles; e++) h.queue(stream_params(h, e), false, 0x5000u + uint32_t(e));
+  for (int e = 0; e < ensembles; e++) {
+    h.queue(eight_angle_params(h.image_address(e), kLength), false, 0x5000u + uint32_t(e));
+  }
   Waveform wave;
   wave.amplitude = 2500;
   wave.noise = 600;
@@ -127,6 +116,9 @@ void top::test_main(Harness& h) {
     window_sum += window;
     last = now;
   }
+
+  // Channel use from the first record to the last, with capture and beamforming overlapped
+  h.channel_use(h.records().front().channels, h.records().back().channels, "top_stream");
 
   // No acquisition dropped, and every ensemble whole
   h.quiesce();

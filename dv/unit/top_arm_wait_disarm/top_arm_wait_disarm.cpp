@@ -1,0 +1,148 @@
+// CTRL.DISARM while an arming waits for a coefficient set
+
+
+#include <algorithm>
+#include <cstring>
+
+#include "../../top/harness.h"
+
+namespace top { inline namespace top_arm_wait_disarm { void test_main(Harness& h); } }
+
+namespace {
+
+using Table = int16_t[cbf::kCoefSets][cbf::kNumTaps];
+
+cbf::EnsembleParams held_params(const top::Harness& h, int angles, int image, double first_degrees) {
+  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image));
+  for (int a = 0; a < angles; a++) top::set_angle(p, a, first_degrees + 6.0 * a);
+  p.row_count = 128;
+  p.out_shift = 3;
+  return p;
+}
+
+void perturbed(const top::Setup& s, top::Rng& rng, int spread, Table& table) {
+  for (int p = 0; p < cbf::kCoefSets; p++) {
+    for (int j = 0; j < cbf::kNumTaps; j++) {
+      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
+      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
+    }
+  }
+}
+
+void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq) {
+  if (index >= h.records().size()) {
+    h.log().error("test: record %zu missing", index);
+    return;
+  }
+  const top::RecordSeen& r = h.records()[index];
+  if (r.record.epoch != epoch || r.record.first_seq != first_seq || r.record.status != cbf::kStatusOk ||
+      !r.image_checked) {
+    h.log().error("record %zu: epoch %u, first number %u, status %u%s; expected epoch %u, number %u, OK", index,
+                  r.record.epoch, r.record.first_seq, r.record.status, r.image_checked ? "" : ", image not compared",
+                  epoch, first_seq);
+  }
+}
+
+void expect_status(top::Harness& h, uint32_t bits, uint32_t epoch, const char* when) {
+  using namespace cbf::reg;
+  uint32_t status = h.read(kStatus, false);
+  if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != epoch) {
+    h.log().error("STATUS 0x%08x %s: expected ARMED/ARMING 0x%x in epoch %u", status, when, bits, epoch);
+  }
+}
+
+}  // namespace
+
+void top::test_main(Harness& h) {
+  using namespace cbf::reg;
+  const int length = 240;
+  const int period = 320;
+  Setup s = h.standard_setup();
+  s.acq_length = uint32_t(length);
+  h.backpressure(1);
+  h.configure(s);
+  Waveform wave;
+  Table table;
+
+  // Epochs 1 and 2 hold both sets with the engine off
+  h.arm(false);
+  h.queue(held_params(h, 2, 0, -10.0), false, 0x10);
+  h.acquire(2, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+  perturbed(s, h.rng(), 300, table);
+  h.write_coefficients(table);
+  h.arm(false);
+  h.queue(held_params(h, 1, 1, 13.0), false, 0x20);
+  h.acquire(1, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+
+  // The third arming waits; the DISARM is held and frames during the wait are ignored
+  perturbed(s, h.rng(), 500, table);
+  h.write_coefficients(table);
+  h.arm_begin(false);
+  if (!h.model().arming_waits()) h.log().error("test: the model does not expect the third arming to wait");
+  h.wait_cycles(1000);
+  h.write(kCtrl, kCtrlDisarm);
+  expect_status(h, kStatusArming, 2, "after a DISARM during the wait");
+  uint32_t captured = h.read(kCntCaptured);
+  h.acquire(2, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+  expect_status(h, kStatusArming, 2, "after starts during the wait");
+  h.check_registers();
+
+  // The engine drains epoch 1, epoch 3 is sent and ended. ARMED never shows without
+  // ARMING, and the epoch number moves to 3 before ARMING clears.
+  h.set_enable(true);
+  uint64_t enabled = h.cycle();
+  uint32_t status = 0;
+  uint32_t seen_epoch3 = 0;
+  for (int tries = 0;; tries++) {
+    status = h.read(kStatus, false);
+    uint32_t epoch = (status >> 8) & 0xFF;
+    if ((status & (kStatusArmed | kStatusArming)) == kStatusArmed) {
+      h.log().error("STATUS 0x%08x: ARMED without ARMING after a DISARM during the wait", status);
+    }
+    if (epoch == 3 && (status & kStatusArming) && seen_epoch3 == 0) seen_epoch3 = uint32_t(h.cycle() - enabled);
+    if ((status & kStatusArming) == 0) break;
+    if (tries > 20000) throw TestAbort{"the held DISARM to take effect"};
+    h.wait_cycles(8);
+  }
+  h.note("top_arm_wait_disarm: ARMING cleared " + std::to_string(h.cycle() - enabled) +
+         " cycles after ENABLE" + (seen_epoch3 ? ", epoch 3 shown with ARMING set from cycle " +
+         std::to_string(seen_epoch3) : ", epoch 3 never seen with ARMING set"));
+  if (((status >> 8) & 0xFF) != 3 || (status & kStatusArmed)) {
+    h.log().error("STATUS 0x%08x once ARMING cleared: expected disarmed in epoch 3", status);
+  }
+  h.wait_until("record that frees a coefficient set", 100000, [&h] { return !h.model().arming_waits(); });
+  h.model().arm_done();
+  h.wait_records(2);
+  h.quiesce(2000);
+  h.check_registers();
+  expect_record(h, 0, 1, 0);
+  expect_record(h, 1, 2, 0);
+
+  // Epoch 3 is empty: starts after it are ignored and capture nothing
+  uint32_t ignored = h.read(kCntIgnoredFrames);
+  h.acquire(2, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+  if (h.read(kCntIgnoredFrames) - ignored != uint32_t(2 * length)) {
+    h.log().error("CNT_IGNORED_FRAMES grew by %u after the empty epoch, expected %d",
+                  h.read(kCntIgnoredFrames, false) - ignored, 2 * length);
+  }
+  if (h.read(kCntCaptured) != captured) h.log().error("an acquisition was captured in or after the empty epoch");
+
+  // The next descriptor starts epoch 4 at number 0 with the table written now
+  perturbed(s, h.rng(), 200, table);
+  h.write_coefficients(table);
+  h.queue(held_params(h, 2, 2, -4.0), false, 0x40);
+  h.arm();
+  h.acquire(2, length, period, wave);
+  h.wait_records(3);
+  expect_record(h, 2, 4, 0);
+}
+
+static const top::TestRegistration registration("top_arm_wait_disarm", top::test_main);

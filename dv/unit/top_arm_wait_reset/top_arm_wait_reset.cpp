@@ -1,0 +1,139 @@
+// A frame-domain reset cancels an arming that waits for a coefficient set
+
+
+#include <algorithm>
+#include <cstring>
+
+#include "../../top/harness.h"
+
+namespace top { inline namespace top_arm_wait_reset { void test_main(Harness& h); } }
+
+namespace {
+
+using Table = int16_t[cbf::kCoefSets][cbf::kNumTaps];
+
+cbf::EnsembleParams wait_params(const top::Harness& h, int angles, int image, double first_degrees) {
+  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image));
+  for (int a = 0; a < angles; a++) top::set_angle(p, a, first_degrees - 7.0 * a);
+  p.row_count = 128;
+  p.out_shift = 3;
+  return p;
+}
+
+void perturbed(const top::Setup& s, top::Rng& rng, int spread, Table& table) {
+  for (int p = 0; p < cbf::kCoefSets; p++) {
+    for (int j = 0; j < cbf::kNumTaps; j++) {
+      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
+      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
+    }
+  }
+}
+
+void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq) {
+  if (index >= h.records().size()) {
+    h.log().error("test: record %zu missing", index);
+    return;
+  }
+  const top::RecordSeen& r = h.records()[index];
+  if (r.record.epoch != epoch || r.record.first_seq != first_seq || r.record.status != cbf::kStatusOk ||
+      !r.image_checked) {
+    h.log().error("record %zu: epoch %u, first number %u, status %u%s; expected epoch %u, number %u, OK", index,
+                  r.record.epoch, r.record.first_seq, r.record.status, r.image_checked ? "" : ", image not compared",
+                  epoch, first_seq);
+  }
+}
+
+void expect_status(top::Harness& h, uint32_t bits, uint32_t epoch, const char* when) {
+  using namespace cbf::reg;
+  uint32_t status = h.read(kStatus, false);
+  if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != epoch) {
+    h.log().error("STATUS 0x%08x %s: expected ARMED/ARMING 0x%x in epoch %u", status, when, bits, epoch);
+  }
+}
+
+}  // namespace
+
+void top::test_main(Harness& h) {
+  using namespace cbf::reg;
+  const int length = 240;
+  const int period = 320;
+  Setup s = h.standard_setup();
+  s.acq_length = uint32_t(length);
+  h.backpressure(1);
+  h.configure(s);
+  Waveform wave;
+  Table table;
+
+  // Epochs 1 and 2 hold both sets with the engine off
+  h.arm(false);
+  h.queue(wait_params(h, 2, 0, 8.0), false, 0x10);
+  h.acquire(2, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+  perturbed(s, h.rng(), 300, table);
+  h.write_coefficients(table);
+  h.arm(false);
+  h.queue(wait_params(h, 1, 1, -11.0), false, 0x20);
+  h.acquire(1, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+
+  // The third arming waits, and the engine stays off, so it still waits when the core
+  // side has taken the last row from before the reset
+  perturbed(s, h.rng(), 500, table);
+  h.write_coefficients(table);
+  h.arm_begin(false);
+  if (!h.model().arming_waits()) h.log().error("test: the model does not expect the third arming to wait");
+  h.wait_cycles(1500);
+  expect_status(h, kStatusArming, 2, "while the third arming waits");
+  h.frame_reset(6);
+  h.wait_frames();
+
+  uint64_t reset_done = h.cycle();
+  uint32_t status = 0;
+  for (int tries = 0;; tries++) {
+    status = h.read(kStatus, false);
+    if ((status & kStatusArming) == 0) break;
+    if (tries > 2000) throw TestAbort{"STATUS.ARMING to clear after the frame reset"};
+    h.wait_cycles(16);
+  }
+  h.note("top_arm_wait_reset: STATUS.ARMING cleared " + std::to_string(h.cycle() - reset_done) +
+         " cycles after the first access following the frame reset");
+  expect_status(h, 0, 2, "after the frame reset");
+  h.quiesce(2000);
+  h.check_registers();
+
+  // Starts now belong to no epoch
+  uint32_t ignored = h.read(kCntIgnoredFrames);
+  uint32_t captured = h.read(kCntCaptured);
+  uint64_t capture_writes = h.rf().write_bursts();
+  h.acquire(2, length, period, wave);
+  h.wait_frames();
+  h.quiesce(2000);
+  if (h.read(kCntIgnoredFrames) - ignored != uint32_t(2 * length)) {
+    h.log().error("CNT_IGNORED_FRAMES grew by %u after the canceled arming, expected %d",
+                  h.read(kCntIgnoredFrames, false) - ignored, 2 * length);
+  }
+  if (h.read(kCntCaptured) != captured || h.rf().write_bursts() != capture_writes) {
+    h.log().error("an acquisition was captured after the canceled arming");
+  }
+
+  // Both sets free as the engine drains epochs 1 and 2, and the canceled arming stays canceled
+  h.set_enable(true);
+  h.wait_records(2);
+  h.quiesce(4000);
+  expect_status(h, 0, 2, "once both sets were free");
+  h.check_registers();
+  expect_record(h, 0, 1, 0);
+  expect_record(h, 1, 2, 0);
+
+  // Software arms again and the epoch takes the table written before the canceled ARM
+  h.arm();
+  expect_status(h, kStatusArmed, 3, "after arming again");
+  h.queue(wait_params(h, 2, 2, -5.0), false, 0x30);
+  h.acquire(2, length, period, wave);
+  h.wait_records(3);
+  expect_record(h, 2, 3, 0);
+}
+
+static const top::TestRegistration registration("top_arm_wait_reset", top::test_main);
