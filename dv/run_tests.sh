@@ -68,11 +68,13 @@ build_bench() {
   make -s --no-print-directory BUILD="$build" JOBS="$job_cores" \
     $([ $coverage -eq 1 ] && echo COVERAGE=1) "$1" >>"$build/make.log" 2>&1
 }
+# A run's wall-clock limit is 900 s, or the seconds in its test's TIMEOUT file
 run_seed() {
-  local log="$build/$3/$2/run.$4.log" args=() start=$SECONDS
+  local log="$build/$3/$2/run.$4.log" args=() start=$SECONDS limit
+  limit=$(cat "dv/unit/$2/TIMEOUT" 2>/dev/null || echo 900)
   [[ $2 == top_* ]] && args+=("+test=$2")
   [ $coverage -eq 1 ] && args+=("+verilator+coverage+file+$build/$3/$2/cov.$4.dat")
-  timeout 900 "$1" "${args[@]}" +seed="$4" +verilator+seed+"$4" +verilator+rand+reset+2 >"$log" 2>&1
+  timeout "$limit" "$1" "${args[@]}" +seed="$4" +verilator+seed+"$4" +verilator+rand+reset+2 >"$log" 2>&1
   echo "$? $((SECONDS - start))" >"${log%.log}.rc"
 }
 model_test() {

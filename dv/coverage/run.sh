@@ -7,11 +7,14 @@ mkdir -p "$build"
 rm -f "$build"/*/*/cov.*.dat "$build/merged.dat"
 
 # Tests named in COVERAGE_SKIP (as NAME@SIZE) are left out and reported. By default
-# these are the full-size builds of the datapath, the interpolation array and the top
-# level, which take most of the run's time. The datapath and the first two top-level
-# tests reached no further line or branch than the rest before the 8-tap array; the
-# streaming test and the 8-tap array's own test were not measured in coverage.
-skip=${COVERAGE_SKIP-datapath@full interp_slice@full top_single@full top_compound@full top_stream@full}
+# these are the full-size builds of the datapath, the interpolation slice and every
+# top-level test, which take most of the run's time. The datapath and the first two
+# top-level tests reached no further line or branch than the rest before the 8-tap
+# array; the other full-size runs were not measured in coverage.
+top_full=$(for dir in dv/unit/top_*/; do
+  grep -qw full "$dir/SIZES" 2>/dev/null && printf '%s@full ' "$(basename "$dir")"
+done)
+skip=${COVERAGE_SKIP-datapath@full interp_slice@full $top_full}
 
 # Builds and runs share the machine as in make test. A failed build or run fails the
 # coverage run, but the data of the others is still merged and reported.
