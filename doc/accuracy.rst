@@ -9,20 +9,20 @@ analytic plane-wave echo model with a 15.625 MHz Gaussian pulse at 60% bandwidth
 energy to error energy of at least 40 dB, for point targets and for speckle, and
 point-target lateral -6 dB widths within 5% of the reference.
 
-The datapath interpolates with 8 taps and 64 phases, which departs from the 4-tap,
+The datapath interpolates with 6 taps and 64 phases, which departs from the 4-tap,
 16-phase filter of the requirements. With the 4-tap, 16-phase filter the image
-reaches only 29.9 to 33.4 dB, and with 8 taps and 64 phases it reaches 41.8 to
-44.3 dB in every configuration we measure (see the tables under Results and Choice
+reaches only 29.9 to 33.4 dB, and with 6 taps and 64 phases it reaches 40.4 to
+43.2 dB in every configuration we measure (see the tables under Results and Choice
 of the filter).
 
 ``make accuracy`` runs the test cases in ``dv/accuracy`` (among them the
 hand-worked cases of the integer model, ``test_fixed.py``) and then
 ``python3 dv/accuracy/budget.py``, which prints every figure below. The budget
-exits with code 3 when an image of the 8 x 64 filter misses 40 dB, and with 1 when a
+exits with code 3 when an image of the 6 x 64 filter misses 40 dB, and with 1 when a
 width moves by more than 5%, a sample or pixel saturates, an intermediate leaves its
 format, or the committed coefficient file differs from what its generator writes.
 The other filters are measured for comparison, and their ratios never fail the run.
-The budget takes about 60 s on one core, and the whole target about 80 s. With the
+The budget takes about 45 s on one core, and the whole target about 60 s. With the
 distribution's NumPy and SciPy packages they take about 90 s and two minutes.
 
 Models
@@ -57,11 +57,12 @@ The integer model (``fixed.py``) follows the numeric contract step by step in
 int64 NumPy, including the capture offset, mask and equalizer. It checks every
 intermediate against the width the contract gives it and raises an error when one
 leaves it, so a run also checks the widths. The filter size is a parameter, so the
-same model runs the 6-tap and 4-tap filters of the comparison with the widths that
-follow from their size. Its hand-worked cases come from the contract, not from the
-model. They cover phase 0, phase 32, mirrored phases, the largest products and sums
-(eight taps of -8192 times -2048 give ``y`` = 2^17, which needs the 19 bits), and
-taps that reach before row 0 or past ``L``.
+same model runs the other filters of the comparison with the widths that follow
+from their size. Its hand-worked cases come from the contract, not from the model.
+They cover phase 0, phases 31 to 33 at the wrap of the stored table, mirrored
+phases, the largest products and sums, and taps that reach before row 0 or past
+``L``. Six taps of -8192 times -2048 give ``y`` = 98,304, which fits in 18 bits, so
+the 19 bits that the contract keeps for ``y`` leave one bit spare.
 
 The coefficient generator (``coefgen.py``) designs the stored phase sets and the
 equalizer together. Only phases 0 to 32 are free. Phase ``64 - p`` is phase ``p``
@@ -71,10 +72,14 @@ equalizer the best phase sets follow from one weighted least-squares solve again
 the ideal fractional delay, so only ``c1`` and ``c2`` are searched, and ``c0`` is
 set for unit gain at 15.625 MHz. That search has several local optima, up to 1.7 dB
 apart for the 6-tap filters, so it starts from the best four points of a coarse
-grid. The weight is the pulse power spectrum, and the error minimized is the image
-error of the next section at ``G`` = 2, close to what eight angles measure. The
-result is rounded to Q1.10 and refined by single-code steps while the error falls.
-The file starts with a comment line, then holds 33 lines of eight taps (``H[0]``
+grid. Its optimum is so flat that NumPy and SciPy releases end the search a few
+1e-7 apart, which was enough to move single codes of the 6-tap file, so the result
+is snapped to steps of 2^-16 before the sets are solved. NumPy 2.2 with SciPy 1.15
+and NumPy 2.4 with SciPy 1.17 then write the same file. The weight is the pulse
+power spectrum, and the error minimized is the image error of the next section at
+``G`` = 2, close to what eight angles measure. The result is rounded to Q1.10 and
+refined by single-code steps while the error falls.
+The file starts with a comment line, then holds 33 lines of six taps (``H[0]``
 first) and one line with ``c0 c1 c2``. It is regenerated with
 ``python3 dv/accuracy/coefgen.py -o dv/tests/cases/coef_15m625.txt``.
 
@@ -122,36 +127,41 @@ scene. The filter rows leave out the delay rounding, which has rows of its own.
      - Common
      - Image, speckle
      - Image, point
-   * - 8 x 64 filter, phase by phase, no equalizer
-     - 44.4
-     - 46.2
-     - 45.4
-     - 45.4
-   * - 8 x 64 filter, joint for 64 channels, no equalizer
-     - 37.1
-     - 59.9
-     - 40.7
-     - 41.1
-   * - 8 x 64 filter and equalizer, joint for 64 channels
+   * - 6 x 64 filter, phase by phase, no equalizer
+     - 38.2
+     - 39.9
+     - 39.1
+     - 39.2
+   * - 6 x 64 filter, joint for 64 channels, no equalizer
+     - 30.2
+     - 53.7
+     - 33.8
+     - 34.2
+   * - 6 x 64 filter and equalizer, joint for 64 channels
+     - 41.4
+     - 56.6
+     - 44.9
      - 45.2
-     - 61.4
-     - 48.8
-     - 49.1
-   * - 8 x 64 filter and equalizer, joint for ``G`` = 2 (shipped, 12-bit)
-     - 49.8
-     - 57.5
-     - 52.6
-     - 52.9
-   * - 12-bit coefficients (change from the float design)
-     - 63.3
-     - 78.9
-     - 66.9
-     - 67.2
-   * - 6-tap filter and equalizer, 12-bit (128 or 64 phases)
+   * - 6 x 64 filter and equalizer, joint for ``G`` = 2 (shipped, 12-bit)
      - 44.8
      - 53.9
      - 47.8
      - 48.1
+   * - 12-bit coefficients (change from the float design)
+     - 64.5
+     - 78.7
+     - 68.0
+     - 68.3
+   * - 6 x 128 filter and equalizer, 12-bit
+     - 44.8
+     - 53.9
+     - 47.8
+     - 48.1
+   * - 8 x 64 filter and equalizer, 12-bit
+     - 49.8
+     - 57.5
+     - 52.6
+     - 52.9
    * - 4 x 16 filter and equalizer, 12-bit (former)
      - 36.9
      - 41.6
@@ -205,19 +215,23 @@ scene. The filter rows leave out the delay rounding, which has rows of its own.
    * - 14-bit samples after the equalizer
      -
      -
-     - 76.6
-     - 70.0
+     - 72.6
+     - 66.0
    * - integer rounding in the sums and the output shift
      -
      -
-     - 70.1
+     - 70.2
      - 59.0
 
-With 8 taps the filter's own error is small (52.6 dB image-wide), and the delay
-rounding to 1/64 sample dominates. The 6-tap filters are the other way round. The
-equalizer acts on every phase set, so it lengthens the effective filter. The shipped
-design is 5.4 dB better per channel than the 8-tap filter designed phase by phase
-without one (49.8 against 44.4 dB).
+With 6 taps the filter's own error (47.8 dB image-wide) and the delay rounding to
+1/64 sample (46.6 dB) are of the same size, and with the other delay terms they
+leave about 43 dB. With 8 taps the filter's error is smaller (52.6 dB) and the
+delay rounding dominates. The 6 x 128 filter row equals the 6 x 64 row to the digit
+shown. The error of the designed sets varies smoothly with the fraction, so 64 and
+128 phases give the same average, and 6 x 128 gains only through the finer delay
+rounding. The equalizer acts on every phase set, so it lengthens the effective
+filter. The shipped design is 6.6 dB better per channel than the same filter
+designed phase by phase without one (44.8 against 38.2 dB).
 
 The delay errors behind these rows, in samples:
 
@@ -258,7 +272,7 @@ Results
 Every configuration uses 128 columns by 512 rows from row 0, ``F`` = 1, ``T0`` = 0
 and an output shift chosen so that the reference peaks below 30,000. ``L`` is the
 acquisition length. Widths are in element pitches, for the target that differs
-most. Nothing saturated in any run. The figures are those of the shipped 8 x 64
+most. Nothing saturated in any run. The figures are those of the shipped 6 x 64
 filter and its coefficient file.
 
 .. list-table::
@@ -278,17 +292,17 @@ filter and its coefficient file.
      - 8
      - 1,088
      - 4.1
-     - 44.3
-     - 44.3
-     - 1.209 / 1.208
-     - 0.06%
+     - 43.2
+     - 43.2
+     - 1.231 / 1.232
+     - 0.09%
    * - speckle
      - 4
      - 8
      - 1,088
      - 3.7
-     - 44.1
-     - 44.1
+     - 43.0
+     - 43.0
      -
      -
    * - point
@@ -296,17 +310,17 @@ filter and its coefficient file.
      - 1
      - 1,088
      - 0.2
-     - 41.7
-     - 41.8
-     - 2.017 / 2.020
-     - 0.13%
+     - 40.4
+     - 40.5
+     - 2.017 / 2.022
+     - 0.25%
    * - speckle
      - 4
      - 1
      - 1,088
      - 0.3
-     - 41.9
-     - 41.9
+     - 40.6
+     - 40.6
      -
      -
    * - point
@@ -314,17 +328,17 @@ filter and its coefficient file.
      - 8
      - 1,728
      - 3.5
-     - 43.9
-     - 43.9
+     - 42.8
+     - 42.7
      - 1.010 / 1.010
-     - 0.03%
+     - 0.07%
    * - speckle
      - 8
      - 8
      - 1,728
      - 1.6
-     - 42.6
-     - 42.5
+     - 41.4
+     - 41.4
      -
      -
    * - point
@@ -332,24 +346,24 @@ filter and its coefficient file.
      - 1
      - 1,728
      - 0.2
-     - 41.6
-     - 41.9
-     - 1.067 / 1.069
+     - 40.4
+     - 40.6
+     - 1.089 / 1.087
      - 0.16%
    * - speckle
      - 8
      - 1
      - 1,728
      - -0.1
-     - 41.4
-     - 41.8
+     - 40.2
+     - 40.4
      -
      -
 
 For ``k`` = 4 with eight angles the script also measures the steps one at a time,
 with float models of the datapath at the contract's delays. The delays alone give
-44.7 dB (speckle) and 45.1 dB (point), the filter alone 53.0 and 52.9 dB, both
-together 44.1 and 44.4 dB, and the integer rounding on top of them 66.0 and 59.2
+44.7 dB (speckle) and 45.1 dB (point), the filter alone 48.0 and 48.1 dB, both
+together 43.1 and 43.3 dB, and the integer rounding on top of them 65.7 and 59.4
 dB. Point targets show the rounding more, because most of their image is near zero
 and the output shift of 6 adds its rounding everywhere.
 
@@ -357,9 +371,10 @@ Choice of the filter
 --------------------
 
 The budget runs the same scenes through the integer model with three other
-filters, each designed by the same generator. The 6-tap filters read rows ``n - 2``
-to ``n + 3``, and 6 x 128 takes ``t128 = (tx8 - T0 + 1 + rx8) >>> 1`` with a 7-bit
-phase and 65 stored sets. Every other step is the one of the contract.
+filters, each designed by the same generator. The 8-tap filter reads rows ``n - 3``
+to ``n + 4`` from 33 stored sets, and 6 x 128 takes
+``t128 = (tx8 - T0 + 1 + rx8) >>> 1`` with a 7-bit phase and 65 stored sets. Every
+other step is the one of the contract.
 
 .. list-table::
    :header-rows: 1
@@ -433,16 +448,18 @@ two largest terms are the delay rounding to 1/16 sample (34.5 dB image-wide) and
 the filter's own error (39.0 dB), and both are per-channel errors that the image
 does not average. No design of four taps helps, because even 64 phases leave the
 float design at 36.0 dB per channel (table below). Nothing saturated with any
-filter, and the widths changed by at most 0.81% (4 x 16), 0.25% (6 x 64) and 0.24%
+filter, and the widths changed by at most 0.81% (4 x 16), 0.16% (8 x 64) and 0.24%
 (6 x 128).
 
-All three larger filters meet 40 dB in every configuration. 6 x 64 does so by only
-0.4 dB in the worst case. 8 x 64 keeps 1.8 dB, and 6 x 128 keeps 2.4 dB and is 0.5
-to 1.0 dB better than 8 x 64 everywhere. For the hardware the difference is six
-multiplies per contribution against eight, but 65 stored sets of six coefficients
-(390) against 33 sets of eight (264), and one more phase bit. The numeric contract
-fixes 8 x 64. The budget does not weigh area or timing, so it only shows that the
-choice is open on accuracy between 8 x 64 and 6 x 128.
+All three larger filters meet 40 dB in every configuration, and we ship the
+smallest of them. 6 x 64 keeps 0.4 dB in the worst case (speckle at ``k`` = 8 with
+one angle), 8 x 64 keeps 1.8 dB and 6 x 128 keeps 2.4 dB. Against 8 x 64 it needs
+six multiplies per contribution instead of eight and stores 198 coefficients instead
+of 264. Against 6 x 128 it stores 33 sets instead of 65 and has one phase bit
+fewer. The smaller sizes fall short already in the float design of the next table,
+which leaves out most delay terms. 6 x 32, 4 x 64 and 8 x 32 reach only 36.2, 36.0
+and 36.6 dB per channel, and a one-angle image (``G`` near 1) gets about the
+per-channel figure. These smaller sizes were not run through the integer model.
 
 ``python3 dv/accuracy/coefgen.py --sizes`` designs other filter sizes with the same
 method and gives their float figures, which leave out the delay terms other than
@@ -495,8 +512,8 @@ the phase rounding and the integer rounding:
 Equalizer and capture
 ---------------------
 
-The shipped equalizer (1309, -403, 142) has a gain of 0.76 to 1.47 across the -6 dB
-band, 1.92 at the upper -20 dB edge and 2.34 at the Nyquist frequency. The joint
+The shipped equalizer (1231, -531, 104) has a gain of 0.61 to 1.55 across the -6 dB
+band, 2.02 at the upper -20 dB edge and 2.44 at the Nyquist frequency. The joint
 design gives it that shape because the filter makes up the rest, so the product
 stays flat across the band. Input near full scale, or strong noise near the
 Nyquist frequency, can therefore saturate in capture, where it is counted. The

@@ -265,7 +265,7 @@ The image of an ensemble has ``R`` rows (``ROW_COUNT``) of 128 columns, from row
 lies under element ``c``. For each pixel and each angle, element ``e`` contributes
 when its offset ``d = e - c`` lies in -32 to 31 and inside the aperture of row
 ``r``. The contribution is the acquisition sampled at the delay of the numeric
-contract below, interpolated by the phase's 8-tap filter and weighted by the
+contract below, interpolated by the phase's 6-tap filter and weighted by the
 stretched window. The pixel is the sum over elements and over the angles not
 dropped, rounded, shifted and saturated to 16 bits.
 
@@ -395,8 +395,9 @@ accepted when ``TX_ROWS + 16 <= 512`` and
 ``K <= (496 - TX_ROWS) * FNUM * 32`` (codes as integers). This bounds every band's
 span, from its lowest needed row to the end of the 4-row group holding its highest,
 to 512 rows (``8 K / F`` rows for the receive spread, ``(NUM_DEPTHS - 1) / 2`` for
-the rows, and 12 for rounding, the eight taps and alignment). At ``K`` = 4, ``FNUM`` = 1 and
-20 degrees the bound is 225 rows.
+the rows, and 12 more). Of those 12 rows, rounding takes 2, the reach of the six
+taps 5 and the alignment to a 4-row group 3, so 2 rows are spare. At ``K`` = 4,
+``FNUM`` = 1 and 20 degrees a band spans at most 223 rows.
 
 Completion record
 -----------------
@@ -502,7 +503,7 @@ register is ignored without error. Reserved bits read 0.
    * - 0x000
      - ``ID``
      - RO
-     - 0xCBF0_0200
+     - 0xCBF0_0300
      - block identifier and version
    * - 0x004
      - ``PARAM``
@@ -683,8 +684,13 @@ register is ignored without error. Reserved bits read 0.
      - ``INTERP_COEF[p][j]``
      - RW
      - 0
-     - [11:0] ``H[p][j]``, tap ``j`` (row ``n - 3 + j``) of phase ``p`` = 0 to 32,
-       signed Q1.10
+     - [11:0] ``H[p][j]``, tap ``j`` = 0 to 5 (row ``n - 2 + j``) of phase ``p`` = 0
+       to 32, signed Q1.10
+   * - 0x418 + 32p, 0x41C + 32p
+     - reserved
+     - RO
+     - 0
+     - words ``j`` = 6 and 7 of set ``p``, which hold no tap
 
 Counters are 32 bits and wrap. A read returns the value before any increment in the
 same cycle. ``ACQ_LENGTH``, ``OFFSET``, ``MASK``, ``EQ_COEF`` and ``INTERP_COEF`` are
@@ -793,7 +799,7 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
      - signed row, 6 bits
    * - coefficients
      - ``h[phase][j] = H[phase][j]`` for ``phase`` up to 32, else
-       ``H[64 - phase][7 - j]``
+       ``H[64 - phase][5 - j]``
      - signed Q1.10
    * - half-width
      - ``M = `` number of ``m`` in 1..32 with ``THR[m] <= r``
@@ -805,14 +811,14 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
      - ``w = window[idx]`` when ``|d| <= M``, else 0
      - unsigned 10 bits
    * - taps
-     - ``s_j`` = sample of row ``n - 3 + j`` (j = 0..7), or 0 when that row is
+     - ``s_j`` = sample of row ``n - 2 + j`` (j = 0..5), or 0 when that row is
        outside ``[0, L)``
      - signed 14 bits
    * - products
      - ``q_j = (s_j * h[phase][j] + 2^5) >>> 6``
      - signed 20 bits, Q.4
    * - interpolated sample
-     - ``y = (q_0 + q_1 + ... + q_7 + 2^3) >>> 4``
+     - ``y = (q_0 + q_1 + ... + q_5 + 2^3) >>> 4``
      - signed 19 bits
    * - contribution
      - ``a = (y * w + 2^8) >>> 9``
@@ -828,10 +834,10 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
        shift is 0; each saturated pixel counted
      - signed 16 bits
 
-The filter has 64 phases of 8 taps, and only phases 0 to 32 are stored. Phase
+The filter has 64 phases of 6 taps, and only phases 0 to 32 are stored. Phase
 ``p`` above 32 is phase ``64 - p`` mirrored in time: the same taps in reverse order.
 A fractional-delay filter designed for a symmetric pulse has that symmetry, so
-nothing is lost. The taps of phase 0 (``j`` = 3 is row ``n``) and of phase 32 are
+nothing is lost. The taps of phase 0 (``j`` = 2 is row ``n``) and of phase 32 are
 used as written.
 
 In the reduced build the aperture is ``NUM_CHANNELS / 2`` = 8 elements: offsets run
@@ -845,7 +851,7 @@ samples, ``|T0|`` below 4,096, and the column and compound sums cannot overflow
 (64 contributions of at most 2^18, 32 angles). Row 0 has ``M`` = 0, so only the
 element under the column contributes (a one-element aperture). A delay before time
 zero or past the acquisition reads zero taps and contributes nothing: that is a
-delay with ``n + 4 < 0`` or ``n - 3 >= L``. Nearer the edges, the taps inside the
+delay with ``n + 3 < 0`` or ``n - 2 >= L``. Nearer the edges, the taps inside the
 acquisition still count. Masked
 channels read zero from capture on.
 

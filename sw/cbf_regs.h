@@ -55,7 +55,7 @@
   (0x400u + 32u * (unsigned)(phase) + 4u * (unsigned)(tap))
 
 /* ID */
-#define CBF_ID_VALUE 0xCBF00200u
+#define CBF_ID_VALUE 0xCBF00300u
 
 /* PARAM */
 #define CBF_PARAM_CHANNELS_SHIFT 0
@@ -122,14 +122,16 @@
 #define CBF_EQ_COEFS 3u
 
 /*
- * Interpolation filter: 64 phases of 8 taps, of which phases 0 to 32 are stored.
+ * Interpolation filter: 64 phases of 6 taps, of which phases 0 to 32 are stored.
  * Phase p above 32 uses the taps of phase 64 - p in reverse order. Tap j of a
- * phase weighs row n - 3 + j.
+ * phase weighs row n - 2 + j. A stored set spans eight register words, and the
+ * words of j = 6 and 7 are reserved: they read 0 and writes to them are ignored.
  */
 #define CBF_INTERP_PHASES 64u
 #define CBF_INTERP_SETS 33u
-#define CBF_INTERP_TAPS 8u
-#define CBF_INTERP_TAP_LEAD 3u
+#define CBF_INTERP_TAPS 6u
+#define CBF_INTERP_TAP_LEAD 2u
+#define CBF_INTERP_SET_WORDS 8u
 
 /* Build sizes; channels as read from PARAM */
 #define CBF_MASK_WORDS(channels) (((unsigned)(channels) + 31u) / 32u)

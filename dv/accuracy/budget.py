@@ -27,9 +27,9 @@ EIGHT_ANGLES = np.deg2rad(np.linspace(-20.0, 20.0, 8))
 ONE_ANGLE = np.array([0.0])
 OUTPUT_PEAK = 30000.0
 SHIPPED = fixed.FILTER
-# Measured alongside: the smaller filters that could meet the target, and the
-# 4-tap, 16-phase filter that the datapath had before
-COMPARED = (fixed.Filter(6, 128), fixed.Filter(6, 64))
+# Measured alongside: the two larger filters the shipped one was chosen over, and
+# the 4-tap, 16-phase filter of the requirements
+COMPARED = (fixed.Filter(8, 64), fixed.Filter(6, 128))
 FORMER = fixed.Filter(4, 16)
 CONFIGS = [("point", 4.0, EIGHT_ANGLES), ("speckle", 4.0, EIGHT_ANGLES),
            ("point", 4.0, ONE_ANGLE), ("speckle", 4.0, ONE_ANGLE),

@@ -45,7 +45,7 @@ def rounding_factor(w, phases):
 
 
 def tap_basis(w, taps):
-    """Taps sit at rows n - taps/2 + 1 .. n + taps/2 (n - 3 .. n + 4 for eight)."""
+    """Taps sit at rows n - taps/2 + 1 .. n + taps/2 (n - 2 .. n + 3 for six)."""
     return np.exp(1j * np.outer(w, np.arange(taps) - (taps // 2 - 1)))
 
 
@@ -203,7 +203,12 @@ def design(equalizer=True, channels=DESIGN_CHANNELS, filt=fixed.FILTER):
     results = [minimize(cost, np.array(x), method="Nelder-Mead",
                         options={"xatol": 1e-7, "fatol": 1e-14, "maxiter": 2000}) for x in starts]
     best = min(results, key=lambda r: r.fun)
-    c = _unit_center(np.array([1.0, best.x[0], best.x[1]]))
+
+    # The cost is so flat at its minimum that NumPy and SciPy releases end the search a
+    # few 1e-7 apart, enough to move single codes of the file. We therefore snap the
+    # result to steps of 2^-16, far below one equalizer code.
+    x = np.round(best.x * 2.0 ** 16) / 2.0 ** 16
+    c = _unit_center(np.array([1.0, x[0], x[1]]))
     return stored(model.solve(c), filt), c
 
 

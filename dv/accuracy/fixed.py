@@ -177,7 +177,7 @@ class Filter:
     set of phases - p with its taps in reverse order.
     """
 
-    taps: int = 8
+    taps: int = 6
     phases: int = 64
 
     @property

@@ -95,6 +95,11 @@ inline bool read(const std::string& path, Scene* s, std::string* error) {
         fields >> v;
         c = int16_t(v);
       }
+      std::string extra;
+      if (!fields.fail()) {
+        if (fields >> extra) return fail(error, where() + "more coefficients than taps");
+        fields.clear(std::ios::eofbit);
+      }
       coef_sets_seen++;
     } else if (key == "rf") {
       // The angle's rows follow, one line of num_channels samples each

@@ -22,7 +22,7 @@ def descriptor(**kwargs):
 
 
 def phase_sets(tap):
-    coef = np.zeros((33, 8), dtype=np.int64)
+    coef = np.zeros((33, 6), dtype=np.int64)
     coef[:, tap] = 1024
     return coef
 
@@ -147,25 +147,27 @@ def test_outside_aperture_weighs_zero():
 
 def counting_table():
     """H[p][j] = 32 p + j, so every coefficient names its set and tap."""
-    return 32 * np.arange(33)[:, None] + np.arange(8)[None, :]
+    return 32 * np.arange(33)[:, None] + np.arange(6)[None, :]
 
 
 @pytest.mark.parametrize("phase, expected", [
-    (0, [0, 1, 2, 3, 4, 5, 6, 7]),
-    (1, [32, 33, 34, 35, 36, 37, 38, 39]),
-    (32, [1024, 1025, 1026, 1027, 1028, 1029, 1030, 1031]),  # as written, not reversed
-    (33, [999, 998, 997, 996, 995, 994, 993, 992]),  # H[31] reversed
-    (40, [775, 774, 773, 772, 771, 770, 769, 768]),  # H[24] reversed
-    (63, [39, 38, 37, 36, 35, 34, 33, 32]),  # H[1] reversed
+    (0, [0, 1, 2, 3, 4, 5]),
+    (1, [32, 33, 34, 35, 36, 37]),
+    (31, [992, 993, 994, 995, 996, 997]),
+    (32, [1024, 1025, 1026, 1027, 1028, 1029]),  # as written, not reversed
+    (33, [997, 996, 995, 994, 993, 992]),  # H[31] reversed
+    (40, [773, 772, 771, 770, 769, 768]),  # H[24] reversed
+    (63, [37, 36, 35, 34, 33, 32]),  # H[1] reversed
 ])
 def test_mirror_rule(phase, expected):
     assert list(fixed.FILTER.expand(counting_table())[phase]) == expected
 
 
 def test_table_shape_and_width():
-    with pytest.raises(ValueError):
-        fixed.FILTER.expand(np.zeros((64, 8), dtype=np.int64))
-    table = np.zeros((33, 8), dtype=np.int64)
+    for shape in ((64, 6), (33, 8)):
+        with pytest.raises(ValueError):
+            fixed.FILTER.expand(np.zeros(shape, dtype=np.int64))
+    table = np.zeros((33, 6), dtype=np.int64)
     table[5, 2] = 2048
     with pytest.raises(fixed.FormatError):
         fixed.FILTER.expand(table)
@@ -180,7 +182,7 @@ def interpolate_one(samples, n, phase, table, filt=fixed.FILTER):
     return fixed.interpolate(padded, np.array([n]), np.array([phase]), coef, length, filt)[0]
 
 
-def one_set(phase, taps, sets=33, width=8):
+def one_set(phase, taps, sets=33, width=6):
     table = np.zeros((sets, width), dtype=np.int64)
     table[phase] = taps
     return table
@@ -192,69 +194,69 @@ RAMP = 10 * np.arange(1, 17)  # row r holds 10 (r + 1)
 def test_filter_rounding():
     # products -700, 350, 4200, 4200, -700 become -11, 5, 66, 66, -11 in Q.4
     # (0 stays 0), sum 115, y = 123 >> 4 = 7
-    table = one_set(0, [-100, 50, 600, 600, -100, 0, 0, 0])
-    assert interpolate_one([7] * 8, 3, 0, table) == 7
+    table = one_set(0, [-100, 50, 600, 600, -100, 0])
+    assert interpolate_one([7] * 6, 2, 0, table) == 7
 
 
-def test_phase_zero_tap_three_is_row_n():
-    table = one_set(0, [0, 0, 0, 1024, 0, 0, 0, 0])
+def test_phase_zero_tap_two_is_row_n():
+    table = one_set(0, [0, 0, 1024, 0, 0, 0])
     assert interpolate_one(RAMP, 5, 0, table) == 60
 
 
 def test_mirrored_phase_reads_reversed_taps():
-    # H[24] has tap 6 (row n + 3); phase 40 reads it as tap 1 (row n - 2)
-    table = one_set(24, [0, 0, 0, 0, 0, 0, 1024, 0])
+    # H[24] has tap 5 (row n + 3); phase 40 reads it as tap 0 (row n - 2)
+    table = one_set(24, [0, 0, 0, 0, 0, 1024])
     assert interpolate_one(RAMP, 5, 24, table) == 90
     assert interpolate_one(RAMP, 5, 40, table) == 40
 
 
 def test_phase_32_as_written():
-    table = one_set(32, [1024, 0, 0, 0, 0, 0, 0, 0])
-    assert interpolate_one(RAMP, 5, 32, table) == 30
+    table = one_set(32, [1024, 0, 0, 0, 0, 0])
+    assert interpolate_one(RAMP, 5, 32, table) == 40
 
 
 def test_phase_63_two_taps():
-    # h[63] = H[1] reversed = 256 at row n - 3, 512 at row n + 4:
-    # q = 4 x 30 and 8 x 100, y = (120 + 800 + 8) >> 4 = 58
-    table = one_set(1, [512, 0, 0, 0, 0, 0, 0, 256])
-    assert interpolate_one(RAMP, 5, 63, table) == 58
+    # h[63] = H[1] reversed = 256 at row n - 2, 512 at row n + 3:
+    # q = 4 x 40 and 8 x 90, y = (160 + 720 + 8) >> 4 = 55
+    table = one_set(1, [512, 0, 0, 0, 0, 256])
+    assert interpolate_one(RAMP, 5, 63, table) == 55
 
 
 def test_filter_largest_positive():
-    # 8 x (-8192 x -2048): q = (2^24 + 32) >> 6 = 2^18, sum 2^21, y = 2^17, which
-    # needs 19 bits; a = (2^17 x 1023 + 256) >> 9 = 261888.5 floored
-    y = interpolate_one([-8192] * 8, 3, 0, one_set(0, [-2048] * 8))
-    assert y == 131072
-    assert fixed.contribution(y, 1023) == 261888
+    # 6 x (-8192 x -2048): q = (2^24 + 32) >> 6 = 2^18, sum 1.5 x 2^20, y = 1.5 x 2^16,
+    # inside the 19 bits kept for y; a = (98304 x 1023 + 256) >> 9 = 196416.5 floored
+    y = interpolate_one([-8192] * 6, 2, 0, one_set(0, [-2048] * 6))
+    assert y == 98304
+    assert fixed.contribution(y, 1023) == 196416
 
 
 def test_filter_largest_negative():
-    # 8191 x -2048 = -16775168: q = -262111.5 floored to -262112, sum -2096896,
-    # y = -131055.5 floored to -131056; a = -134070032 / 512 = -261855.53 floored
-    y = interpolate_one([8191] * 8, 3, 0, one_set(0, [-2048] * 8))
-    assert y == -131056
-    assert fixed.contribution(y, 1023) == -261856
+    # 8191 x -2048 = -16775168: q = -262111.5 floored to -262112, sum -1572672,
+    # y = -98291.5 floored to -98292; a = -100552460 / 512 = -196391.52 floored
+    y = interpolate_one([8191] * 6, 2, 0, one_set(0, [-2048] * 6))
+    assert y == -98292
+    assert fixed.contribution(y, 1023) == -196392
 
 
 def test_filter_mixed_extremes():
     # -8192 x 2047 = -16769024: q = -262015.5 floored to -262016 on every tap,
-    # sum -2096128, y = -131007.5 floored to -131008
-    assert interpolate_one([-8192] * 8, 3, 0, one_set(0, [2047] * 8)) == -131008
+    # sum -1572096, y = -98255.5 floored to -98256
+    assert interpolate_one([-8192] * 6, 2, 0, one_set(0, [2047] * 6)) == -98256
 
 
 @pytest.mark.parametrize("n, expected", [
-    (0, 150),  # rows -3..4: rows 0..4 sum 10 + .. + 50
-    (-4, 10),  # rows -7..0
-    (-5, 0),  # rows -8..-1
+    (0, 100),  # rows -2..3: rows 0..3 sum 10 + .. + 40
+    (-3, 10),  # rows -5..0
+    (-4, 0),  # rows -6..-1
     (-1000, 0),
-    (7, 260),  # rows 4..11 with L = 8: rows 4..7 sum 50 + .. + 80
-    (10, 80),  # rows 7..14
-    (11, 0),  # rows 8..15
+    (7, 210),  # rows 5..10 with L = 8: rows 5..7 sum 60 + 70 + 80
+    (9, 80),  # rows 7..12
+    (10, 0),  # rows 8..13
     (5000, 0),
 ])
 def test_taps_outside_acquisition_read_zero(n, expected):
     # every tap 1024 adds the rows it reads
-    assert interpolate_one(RAMP[:8], n, 0, one_set(0, [1024] * 8)) == expected
+    assert interpolate_one(RAMP[:8], n, 0, one_set(0, [1024] * 6)) == expected
 
 
 @pytest.mark.parametrize("y, w, a", [
@@ -279,9 +281,18 @@ def test_wider_filter_geometry():
     assert interpolate_one(RAMP, 5, 110, table, filt) == 50  # tap 1, row n - 1
 
 
+def test_eight_tap_geometry():
+    # 8 taps x 64 phases: taps n - 3 .. n + 4, phase 40 reads H[24] reversed
+    filt = fixed.Filter(8, 64)
+    assert (filt.sets, filt.lead, filt.delay_bits, filt.interp_bits) == (33, 3, 21, 19)
+    table = one_set(24, [0, 0, 0, 0, 0, 0, 1024, 0], width=8)
+    assert interpolate_one(RAMP, 5, 24, table, filt) == 90  # tap 6, row n + 3
+    assert interpolate_one(RAMP, 5, 40, table, filt) == 40  # tap 1, row n - 2
+
+
 def test_coefficient_file_follows_the_mirror_rule():
     table, eq = coefgen.read(coefgen.DEFAULT_PATH)
-    assert table.shape == (33, 8)
+    assert table.shape == (33, 6)
     assert list(table[32]) == list(table[32][::-1])
     full = fixed.FILTER.expand(table)
     for p in range(1, 64):
@@ -343,7 +354,7 @@ def test_output_saturation():
 def test_row_zero_is_one_element():
     # Flat RF, identity filter, weight 512 (a = y): row 0 sums one element,
     # row 16 three (M = 1), except at the edge columns
-    sums = fixed.beamform_angle(flat(), descriptor(), 0, phase_sets(3))
+    sums = fixed.beamform_angle(flat(), descriptor(), 0, phase_sets(2))
     assert np.all(sums[:, 0] == 100)
     assert np.all(sums[1:127, 16] == 300)
     assert sums[0, 16] == 200
@@ -351,29 +362,29 @@ def test_row_zero_is_one_element():
 
 
 def test_delays_outside_acquisition_contribute_nothing():
-    # Rows r < 16 have only d = 0 at delay r (t64 = 64 r), so tap 0 reads row r - 3.
+    # Rows r < 16 have only d = 0 at delay r (t64 = 64 r), so tap 0 reads row r - 2.
     # T0 of +-100 samples moves every tap out of [0, 64).
     sums = fixed.beamform_angle(flat(), descriptor(), 0, phase_sets(0))
-    assert np.all(sums[:, 0:3] == 0)
-    assert np.all(sums[:, 3] == 100)
+    assert np.all(sums[:, 0:2] == 0)
+    assert np.all(sums[:, 2] == 100)
     for t0 in (100 * 256, -100 * 256):
-        assert np.all(fixed.beamform_angle(flat(), descriptor(t0=t0), 0, phase_sets(3)) == 0)
+        assert np.all(fixed.beamform_angle(flat(), descriptor(t0=t0), 0, phase_sets(2)) == 0)
 
 
 def test_dropped_angle_and_shift():
     desc = descriptor(sin=[0, 0], cos=[COS0, COS0], out_shift=1, dropped={1})
     raw = [flat(), flat(-4000)]
-    result = fixed.beamform(raw, desc, phase_sets(3))
+    result = fixed.beamform(raw, desc, phase_sets(2))
     assert np.all(result["acc"][0] == 100)
     assert np.all(result["pixels"][0] == 50)
 
 
 def test_phase_selects_set():
-    # H[p][3] = 32 (p + 1) from flat 32 gives y = p + 1 up to phase 32, and 65 - p
+    # H[p][2] = 32 (p + 1) from flat 32 gives y = p + 1 up to phase 32, and 65 - p
     # above it. F = 1/16 gives M = 1 at row 1: d = 0 lands on phase 0, d = +-1 on
     # tx8 128 + rx8 1032, so t64 = 1162 >> 2 = 290 (n = 4, phase 34) and y = 31.
-    coef = np.zeros((33, 8), dtype=np.int64)
-    coef[:, 3] = 32 * np.arange(1, 34)
+    coef = np.zeros((33, 6), dtype=np.int64)
+    coef[:, 2] = 32 * np.arange(1, 34)
     sums = fixed.beamform_angle(flat(32), descriptor(fnum=1), 0, coef)
     assert np.all(sums[:, 0] == 1)
     assert sums[64, 1] == 63

@@ -309,8 +309,7 @@ bool Block::mapped(uint32_t a) const {
   if (a >= reg::kOffset && a < reg::kOffset + 4u * num_channels_) return true;
   if (a >= reg::kMask && a < reg::kMask + 4u * mask_words) return true;
   if (a >= reg::kEqCoef && a <= reg::kEqCoef + 8) return true;
-  if (a >= reg::kInterpCoef && a < reg::kInterpCoef + 32u * kCoefSets) return true;
-  return false;
+  return a >= reg::kInterpCoef && a < reg::kInterpCoef + kCoefSets * reg::kInterpCoefStride;
 }
 
 bool Block::writable(uint32_t a) const {
@@ -351,8 +350,9 @@ void Block::write_register(uint32_t a, uint32_t data) {
     return;
   }
   if (a >= reg::kInterpCoef) {
-    uint32_t i = (a - reg::kInterpCoef) / 4;
-    interp_[i / kNumTaps][i % kNumTaps] = data & 0xFFF;
+    uint32_t phase = (a - reg::kInterpCoef) / reg::kInterpCoefStride;
+    uint32_t tap = (a - reg::kInterpCoef) % reg::kInterpCoefStride / 4;
+    if (tap < kNumTaps) interp_[phase][tap] = data & 0xFFF;
     return;
   }
   switch (a) {
@@ -423,8 +423,9 @@ uint32_t Block::read_value(uint32_t a, uint32_t* check, bool* is_mapped) const {
   if (a >= reg::kMask && a < reg::kEqCoef) return mask_[(a - reg::kMask) / 4];
   if (a >= reg::kEqCoef && a <= reg::kEqCoef + 8) return eq_[(a - reg::kEqCoef) / 4];
   if (a >= reg::kInterpCoef) {
-    uint32_t i = (a - reg::kInterpCoef) / 4;
-    return interp_[i / kNumTaps][i % kNumTaps];
+    uint32_t phase = (a - reg::kInterpCoef) / reg::kInterpCoefStride;
+    uint32_t tap = (a - reg::kInterpCoef) % reg::kInterpCoefStride / 4;
+    return tap < kNumTaps ? interp_[phase][tap] : 0;
   }
   bool settled = unsettled_ == 0;
   switch (a) {

@@ -54,6 +54,8 @@ constexpr uint32_t kOffset = 0x100;
 constexpr uint32_t kMask = 0x300;
 constexpr uint32_t kEqCoef = 0x310;
 constexpr uint32_t kInterpCoef = 0x400;
+constexpr uint32_t kInterpCoefStride = 32;
+static_assert(4 * kNumTaps <= kInterpCoefStride, "a phase's taps must fit its stride");
 
 constexpr uint32_t kCtrlEnable = 1u << 0;
 constexpr uint32_t kCtrlArm = 1u << 1;
@@ -71,7 +73,7 @@ constexpr uint32_t kIrqDrop = 1u << 2;
 constexpr uint32_t kIrqDiscard = 1u << 3;
 constexpr uint32_t kIrqError = 1u << 4;
 
-constexpr uint32_t kIdValue = 0xCBF00200u;
+constexpr uint32_t kIdValue = 0xCBF00300u;
 }  // namespace reg
 
 enum Status : uint8_t {

@@ -12,7 +12,7 @@ constexpr int kHalfAperture = 32;
 constexpr int kWindowTaps = 64;
 constexpr int kNumPhases = 64;
 constexpr int kCoefSets = kNumPhases / 2 + 1;
-constexpr int kNumTaps = 8;
+constexpr int kNumTaps = 6;
 constexpr int kTapLead = kNumTaps / 2 - 1;
 constexpr int kMaxSamples = 4096;
 

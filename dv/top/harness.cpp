@@ -990,7 +990,7 @@ void hann_window(cbf::EnsembleParams& p) {
   }
 }
 
-// One comment line, the stored phases H[0] to H[32] of eight taps each, then c0 c1 c2
+// One comment line, the stored phases H[0] to H[32] of six taps each, then c0 c1 c2
 bool load_coefficients(const std::string& path, Setup* s) {
   std::ifstream in(path);
   if (!in) return false;

@@ -99,14 +99,14 @@ int16_t image_pixel(const Block& b, const RecordResult& r, int row, int col) {
 
 void test_registers() {
   Block b(128);
-  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00200u);
+  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00300u);
   CHECK_EQ(b.apb_read(reg::kParam).data, 0x20400880u);
   CHECK_EQ(b.apb_read(reg::kAcqLength).data, 2560);
   CHECK_EQ(b.apb_read(reg::kEqCoef).data, 1024);
   CHECK_EQ(b.apb_read(reg::kEqCoef + 4).data, 0);
   CHECK_EQ(b.apb_read(reg::kStatus).data, 0);
   CHECK_EQ(b.apb_read(reg::kCtrl).data, 0);
-  CHECK_EQ(b.apb_read(0x001).data, 0xCBF00200u);
+  CHECK_EQ(b.apb_read(0x001).data, 0xCBF00300u);
 
   // unmapped: error and zero, also for writes
   for (uint32_t a : {0x01Cu, 0x03Cu, 0x054u, 0x088u, 0x0A8u, 0x0FCu, 0x31Cu, 0x820u, 0xFFCu}) {
@@ -123,7 +123,7 @@ void test_registers() {
 
   // read-only writes are ignored without error
   CHECK(!b.apb_write(reg::kId, 0));
-  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00200u);
+  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00300u);
   CHECK(!b.apb_write(reg::kCntIgnoredFrames, 5));
   CHECK_EQ(b.apb_read(reg::kCntIgnoredFrames).data, 0);
 
@@ -140,13 +140,13 @@ void test_registers() {
   CHECK_EQ(b.apb_read(reg::kDescBaseHigh).data, 0xFF);
   b.apb_write(reg::kOffset + 4 * 127, 0xFFFFFFFF);
   CHECK_EQ(b.apb_read(reg::kOffset + 4 * 127).data, 0x3FFF);
-  b.apb_write(reg::kInterpCoef + 0x41C, 0xFFFFFFFF);
-  CHECK_EQ(b.apb_read(reg::kInterpCoef + 0x41C).data, 0xFFF);
+  b.apb_write(reg::kInterpCoef + 0x414, 0xFFFFFFFF);
+  CHECK_EQ(b.apb_read(reg::kInterpCoef + 0x414).data, 0xFFF);
 
-  // INTERP_COEF[p][j] at 32 p + 4 j: [1][0] and [0][7] are neighbours
-  b.apb_write(reg::kInterpCoef + 28, 0x123);
+  // INTERP_COEF[p][j] at 32 p + 4 j: [0][5] and [1][0] hold their own values
+  b.apb_write(reg::kInterpCoef + 20, 0x123);
   b.apb_write(reg::kInterpCoef + 32, 0x456);
-  CHECK_EQ(b.apb_read(reg::kInterpCoef + 28).data, 0x123);
+  CHECK_EQ(b.apb_read(reg::kInterpCoef + 20).data, 0x123);
   CHECK_EQ(b.apb_read(reg::kInterpCoef + 32).data, 0x456);
   b.apb_write(reg::kAcqLength, 0xFFFFFFFF);
   CHECK_EQ(b.apb_read(reg::kAcqLength).data, 0x1FFF);
@@ -193,6 +193,40 @@ void test_registers() {
   CHECK(s.apb_read(reg::kMask + 4).slverr);
   s.apb_write(reg::kMask, 0xFFFFFFFF);
   CHECK_EQ(s.apb_read(reg::kMask).data, 0xFFFF);
+}
+
+// Offsets 24 and 28 of every phase hold no tap: they read 0, take no write and leave
+// the filter alone
+void test_reserved_coefficients() {
+  Rig rig;
+  Block& b = rig.b;
+  auto coef_addr = [](int p, int j) { return reg::kInterpCoef + 32 * p + 4 * j; };
+  for (int p = 0; p < kCoefSets; p++) {
+    for (int j = 0; j < kNumTaps; j++) rig.write(coef_addr(p, j), 0x100 + 8 * p + j);
+  }
+  for (int p = 0; p < kCoefSets; p++) {
+    for (int j : {6, 7}) {
+      rig.write(coef_addr(p, j), 0xFFF);
+      CHECK_EQ(rig.read(coef_addr(p, j)), 0);
+    }
+  }
+  for (int p = 0; p < kCoefSets; p++) {
+    for (int j = 0; j < kNumTaps; j++) CHECK_EQ(rig.read(coef_addr(p, j)), 0x100 + 8 * p + j);
+  }
+
+  rig.single_tap(kTapLead);
+  for (int p = 0; p < kCoefSets; p++) {
+    for (int j : {6, 7}) rig.write(coef_addr(p, j), 1024);
+  }
+
+  // flat data still gives 100 per element: one at row 0, three at row 4
+  rig.write(reg::kAcqLength, 16);
+  rig.arm();
+  rig.queue(plain(1, 0));
+  rig.acquisition(16);
+  CHECK_EQ(b.records().size(), 1);
+  CHECK_EQ(image_pixel(b, rig.record(0), 0, 5), 100);
+  CHECK_EQ(image_pixel(b, rig.record(0), 4, 5), 300);
 }
 
 void test_framing() {
@@ -334,8 +368,8 @@ void test_flat_ensemble() {
 
   // interpolation coefficients come from the epoch: row n - 1 at 0.5 only in the next epoch
   for (int ph = 0; ph < kCoefSets; ph++) {
-    rig.write(reg::kInterpCoef + 32 * ph + 8, 512);
-    rig.write(reg::kInterpCoef + 32 * ph + 12, 0);
+    rig.write(reg::kInterpCoef + 32 * ph + 4 * (kTapLead - 1), 512);
+    rig.write(reg::kInterpCoef + 32 * ph + 4 * kTapLead, 0);
   }
   rig.queue(plain(1, 1));
   rig.acquisition(16);
@@ -347,7 +381,7 @@ void test_flat_ensemble() {
   CHECK_EQ(b.records().size(), 3);
   CHECK_EQ(rig.record(2).record.epoch, 2);
   CHECK_EQ(image_pixel(b, rig.record(2), 4, 5), 150);  // three elements at 0.5
-  CHECK_EQ(image_pixel(b, rig.record(2), 0, 5), 0);    // row 0 reads row -1 through tap 2
+  CHECK_EQ(image_pixel(b, rig.record(2), 0, 5), 0);    // row 0 reads row -1 through tap 1
 }
 
 // Ramp data, 10 (n + 1) in row n. At r = 2 only the element under the column adds, and
@@ -499,8 +533,11 @@ void test_arming_wait_cases() {
   CHECK(!b.arming_waits());
   CHECK_EQ(rig.read(reg::kStatus) & 0xFF07u, 0x0300u);
 
-  // software arms again; the wait ends with epoch 1's record
+  // software arms again and disarms during the wait; the wait ends with epoch 1's record,
+  // and epoch 4 starts and ends with no start in it
   rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlArm);
+  CHECK(b.arming_waits());
+  rig.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlDisarm);
   CHECK(b.arming_waits());
   RecordResult r;
   Record seen{};
@@ -509,6 +546,10 @@ void test_arming_wait_cases() {
   CHECK(!b.arming_waits());
   CHECK_EQ(b.epoch(), 4);
   CHECK_EQ(rig.read(reg::kCntDiscarded), 3);
+  b.arm_done();
+  CHECK(!b.arming());
+  CHECK(!b.armed());
+  CHECK_EQ(rig.read(reg::kStatus) & 0xFF07u, 0x0400u);
 }
 
 // A: 8 angles; 12 acquisitions; B, C queued; re-armed: B EPOCH_END, C from the new epoch
@@ -942,6 +983,7 @@ void test_record_format() {
 
 void run_block_tests() {
   test_registers();
+  test_reserved_coefficients();
   test_framing();
   test_capture_settings();
   test_flat_ensemble();

@@ -10,7 +10,9 @@ using namespace cbf;
 
 namespace {
 
-// Every stored phase reads tap j alone; the mirrored phases then read tap 7 - j
+static_assert(kNumTaps == 6 && kTapLead == 2, "the cases below are worked for six taps");
+
+// Every stored phase reads tap j alone; the mirrored phases then read tap 5 - j
 void single_tap(EnsembleParams& p, int j) {
   for (auto& phase : p.coef) {
     for (int i = 0; i < kNumTaps; i++) phase[i] = int16_t(i == j ? 1024 : 0);
@@ -232,36 +234,41 @@ void test_mirror() {
   // phases 0 to 32 as stored
   phase_coefs(table, 0, h);
   CHECK_EQ(h[0], 0);
-  CHECK_EQ(h[7], 7);
+  CHECK_EQ(h[5], 5);
   phase_coefs(table, 17, h);
   CHECK_EQ(h[2], 1702);
-  phase_coefs(table, 32, h);
-  CHECK_EQ(h[0], 3200);
-  CHECK_EQ(h[7], 3207);
 
-  // h[p][j] = H[64 - p][7 - j] above 32
-  phase_coefs(table, 33, h);
-  CHECK_EQ(h[0], 3107);
-  CHECK_EQ(h[7], 3100);
+  // h[p][j] = H[64 - p][5 - j] above 32
   phase_coefs(table, 48, h);
-  CHECK_EQ(h[3], 1604);
-  CHECK_EQ(h[4], 1603);
+  CHECK_EQ(h[2], 1603);
+  CHECK_EQ(h[3], 1602);
   phase_coefs(table, 63, h);
-  CHECK_EQ(h[0], 107);
-  CHECK_EQ(h[5], 102);
-  CHECK_EQ(h[7], 100);
+  CHECK_EQ(h[0], 105);
+  CHECK_EQ(h[3], 102);
+  CHECK_EQ(h[5], 100);
+
+  // the wrap of the table: 31 and 33 share set 31 in opposite order, 32 is used as written
+  const int16_t wrap[3][kNumTaps] = {
+      {3100, 3101, 3102, 3103, 3104, 3105},
+      {3200, 3201, 3202, 3203, 3204, 3205},
+      {3105, 3104, 3103, 3102, 3101, 3100},
+  };
+  for (int i = 0; i < 3; i++) {
+    phase_coefs(table, 31 + i, h);
+    for (int j = 0; j < kNumTaps; j++) CHECK_EQ(h[j], wrap[i][j]);
+  }
 
   // Linear interpolation stored for 0 to 0.5: phase 48 (0.75) weighs rows n and n + 1
-  // by 256 and 768. q3 = 25632 >> 6 = 400, q4 = 153632 >> 6 = 2400, y = 2808 >> 4 = 175.
+  // by 256 and 768. q2 = 25632 >> 6 = 400, q3 = 153632 >> 6 = 2400, y = 2808 >> 4 = 175.
   for (int p = 0; p < kCoefSets; p++) {
     for (int j = 0; j < kNumTaps; j++) table[p][j] = 0;
-    table[p][3] = int16_t(1024 - 16 * p);
-    table[p][4] = int16_t(16 * p);
+    table[p][2] = int16_t(1024 - 16 * p);
+    table[p][3] = int16_t(16 * p);
   }
   phase_coefs(table, 48, h);
-  CHECK_EQ(h[3], 256);
-  CHECK_EQ(h[4], 768);
-  int16_t s[kNumTaps] = {0, 0, 0, 100, 200, 0, 0, 0};
+  CHECK_EQ(h[2], 256);
+  CHECK_EQ(h[3], 768);
+  int16_t s[kNumTaps] = {0, 0, 100, 200, 0, 0};
   CHECK_EQ(interp(s, h), 175);
   phase_coefs(table, 16, h);
   CHECK_EQ(interp(s, h), 125);
@@ -270,48 +277,49 @@ void test_mirror() {
 }
 
 void test_interp() {
-  int16_t pass[kNumTaps] = {0, 0, 0, 1024, 0, 0, 0, 0};
-  int16_t s[kNumTaps] = {5, 6, 7, 100, 9, 11, 12, 13};
+  int16_t pass[kNumTaps] = {0, 0, 1024, 0, 0, 0};
+  int16_t s[kNumTaps] = {5, 6, 100, 9, 11, 13};
   CHECK_EQ(interp(s, pass), 100);
-  s[3] = -3;
+  s[2] = -3;
   CHECK_EQ(interp(s, pass), -3);
-  s[3] = -1;
+  s[2] = -1;
   CHECK_EQ(interp(s, pass), -1);
 
-  // tap 0 is row n - 3 and tap 7 row n + 4
-  int16_t first[kNumTaps] = {1024, 0, 0, 0, 0, 0, 0, 0};
-  int16_t last[kNumTaps] = {0, 0, 0, 0, 0, 0, 0, 1024};
+  // tap 0 is row n - 2 and tap 5 row n + 3
+  int16_t first[kNumTaps] = {1024, 0, 0, 0, 0, 0};
+  int16_t last[kNumTaps] = {0, 0, 0, 0, 0, 1024};
   CHECK_EQ(interp(s, first), 5);
   CHECK_EQ(interp(s, last), 13);
 
   // halfway between 1 and 2 rounds up to 2
-  int16_t half[kNumTaps] = {0, 0, 0, 512, 512, 0, 0, 0};
-  int16_t ramp[kNumTaps] = {0, 0, 0, 1, 2, 0, 0, 0};
+  int16_t half[kNumTaps] = {0, 0, 512, 512, 0, 0};
+  int16_t ramp[kNumTaps] = {0, 0, 1, 2, 0, 0};
   CHECK_EQ(interp(ramp, half), 2);
 
   // q0 = -79.5 -> -80, y = -4.5 -> -5
-  int16_t negative[kNumTaps] = {-1024, 0, 0, 0, 0, 0, 0, 0};
-  int16_t five[kNumTaps] = {5, 0, 0, 0, 0, 0, 0, 0};
+  int16_t negative[kNumTaps] = {-1024, 0, 0, 0, 0, 0};
+  int16_t five[kNumTaps] = {5, 0, 0, 0, 0, 0};
   CHECK_EQ(interp(five, negative), -5);
 
-  // each product 1.5 in Q.4 rounds to 2, the sum 16 / 16 is 1
-  int16_t three_halves[kNumTaps] = {96, 96, 96, 96, 96, 96, 96, 96};
-  int16_t ones[kNumTaps] = {1, 1, 1, 1, 1, 1, 1, 1};
+  // each product 1.5 in Q.4 rounds to 2, the sum 12 / 16 + 0.5 floors to 1
+  int16_t three_halves[kNumTaps] = {96, 96, 96, 96, 96, 96};
+  int16_t ones[kNumTaps] = {1, 1, 1, 1, 1, 1};
   CHECK_EQ(interp(ones, three_halves), 1);
-  // and -1.5 rounds to -1 each, -8 / 16 + 0.5 floors to 0
-  int16_t minus_ones[kNumTaps] = {-1, -1, -1, -1, -1, -1, -1, -1};
+  // and -1.5 rounds to -1 each, -6 / 16 + 0.5 floors to 0
+  int16_t minus_ones[kNumTaps] = {-1, -1, -1, -1, -1, -1};
   CHECK_EQ(interp(minus_ones, three_halves), 0);
 
-  // Extremes of the 19-bit y: q reaches 2^18 at -8192 x -2048, eight of them give 2^17
-  int16_t max_h[kNumTaps] = {2047, 2047, 2047, 2047, 2047, 2047, 2047, 2047};
-  int16_t min_h[kNumTaps] = {-2048, -2048, -2048, -2048, -2048, -2048, -2048, -2048};
-  int16_t max_s[kNumTaps] = {8191, 8191, 8191, 8191, 8191, 8191, 8191, 8191};
-  int16_t min_s[kNumTaps] = {-8192, -8192, -8192, -8192, -8192, -8192, -8192, -8192};
-  CHECK_EQ(interp(max_s, max_h), 130992);
-  CHECK_EQ(interp(min_s, min_h), 131072);
-  CHECK_EQ(interp(min_s, max_h), -131008);
-  CHECK_EQ(interp(max_s, min_h), -131056);
+  // Extremes of the 19-bit y: q reaches 2^18 at -8192 x -2048, six of them give 1.5 x 2^16
+  int16_t max_h[kNumTaps] = {2047, 2047, 2047, 2047, 2047, 2047};
+  int16_t min_h[kNumTaps] = {-2048, -2048, -2048, -2048, -2048, -2048};
+  int16_t max_s[kNumTaps] = {8191, 8191, 8191, 8191, 8191, 8191};
+  int16_t min_s[kNumTaps] = {-8192, -8192, -8192, -8192, -8192, -8192};
+  CHECK_EQ(interp(max_s, max_h), 98244);
+  CHECK_EQ(interp(min_s, min_h), 98304);
+  CHECK_EQ(interp(min_s, max_h), -98256);
+  CHECK_EQ(interp(max_s, min_h), -98292);
   CHECK(interp(min_s, min_h) < (1 << 18));
+  CHECK(interp(max_s, min_h) >= -(1 << 18));
 }
 
 void test_contrib_and_output() {
@@ -322,11 +330,11 @@ void test_contrib_and_output() {
   CHECK_EQ(contrib(100, 0), 0);
 
   // extremes of the 19-bit a, and 64 of them in the 25-bit column sum
-  CHECK_EQ(contrib(131072, 1023), 261888);
-  CHECK_EQ(contrib(-131056, 1023), -261856);
-  CHECK(contrib(131072, 1023) < (1 << 18));
-  CHECK(64 * int64_t(contrib(131072, 1023)) < (1 << 24));
-  CHECK(64 * int64_t(contrib(-131056, 1023)) >= -(1 << 24));
+  CHECK_EQ(contrib(98304, 1023), 196416);
+  CHECK_EQ(contrib(-98292, 1023), -196392);
+  CHECK(contrib(98304, 1023) < (1 << 18));
+  CHECK(64 * int64_t(contrib(98304, 1023)) < (1 << 24));
+  CHECK(64 * int64_t(contrib(-98292, 1023)) >= -(1 << 24));
 
   bool sat = true;
   CHECK_EQ(out_pixel(5, 1, &sat), 3);
@@ -364,47 +372,59 @@ Acquisition short_acquisition() {
   return acq;
 }
 
-// At r = 2 (M = 0) tx8 = rx8 = 256, so t64 = (514 - T0 + 256) >> 2
+// At r = 2 (M = 0) tx8 = rx8 = 256, so t64 = (514 - T0) >> 2
 void test_taps() {
   EnsembleParams p = plain_params();
   Acquisition acq = short_acquisition();
   Derived d = derive(p, 128);
 
-  // T0 = -254: row 3 phase 0, read through tap 3; T0 = -510: row 4 = L
+  // T0 = -254: row 3 phase 0, read through tap 2; T0 = -510: row 4 = L
   p.t0 = -254;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
   p.t0 = -510;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
 
-  // T0 = -190: row 2 phase 48, mirrored to tap 4 (row 3); T0 = -446: row 3 phase 48 reads row 4
+  // T0 = -190: row 2 phase 48, mirrored to tap 3 (row 3); T0 = -446: row 3 phase 48 reads row 4
   p.t0 = -190;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
   p.t0 = -446;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
 
-  // tap 0 is row n - 3: row 3 phase 0 reads row 0, row 2 phase 0 (T0 = 2) reads row -1
+  // tap 0 is row n - 2: row 2 phase 0 (T0 = 2) reads row 0, row 1 (T0 = 258) reads row -1
   single_tap(p, 0);
-  p.t0 = -254;
-  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
   p.t0 = 2;
+  CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
+  p.t0 = 258;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
 
-  // tap 7 is row n + 4: before time zero, row -1 (T0 = 770) and row -4 (T0 = 1538) still
-  // reach rows 3 and 0, row -5 (T0 = 1794) reaches row -1
-  single_tap(p, 7);
+  // tap 5 is row n + 3: before time zero, row -1 (T0 = 770) and row -3 (T0 = 1282) still
+  // reach rows 2 and 0, row -4 (T0 = 1538) reaches row -1
+  single_tap(p, 5);
   p.t0 = 770;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
-  p.t0 = 1538;
+  p.t0 = 1282;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
-  p.t0 = 1794;
+  p.t0 = 1538;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
 
-  // mirrored, tap 7 becomes tap 0: row 6 phase 63 (T0 = -1274) reads row 3, row 7
-  // phase 63 (T0 = -1530) reads row 4 = L
-  p.t0 = -1274;
+  // mirrored, tap 5 becomes tap 0: row 5 phase 63 (T0 = -1018) reads row 3, row 6
+  // phase 63 (T0 = -1274) reads row 4 = L
+  p.t0 = -1018;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 1000);
-  p.t0 = -1530;
+  p.t0 = -1274;
   CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), 0);
+
+  // Every tap at 1.0, rows -4 to 6 at phase 0: a delay adds only the rows inside [0, L),
+  // and nothing once n + 3 < 0 or n - 2 >= L. Rows 4 to 7 hold 1000 past L and must not
+  // be read.
+  for (auto& phase : p.coef) {
+    for (auto& h : phase) h = 1024;
+  }
+  const int32_t edge_sum[11] = {0, 1000, 2000, 3000, 4000, 4000, 4000, 3000, 2000, 1000, 0};
+  for (int n = -4; n <= 6; n++) {
+    p.t0 = 514 - 256 * n;
+    CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), edge_sum[n + 4]);
+  }
 
   // only the element under the column at M = 0
   single_tap(p, kTapLead);
@@ -415,6 +435,29 @@ void test_taps() {
   CHECK_EQ(tap_sample(acq, 10, -1), 0);
   CHECK_EQ(tap_sample(acq, 10, 3), 1000);
   CHECK_EQ(tap_sample(acq, 10, 4), 0);
+}
+
+// Ramp 10 (n + 1) on channel 10, row 3 at phases 31, 32 and 33 (T0 = -378, -382, -386).
+// Set 31 reads tap 5 alone and set 32 tap 4, so phase 31 reads row 6, phase 32 row 5 as
+// written, and phase 33 row 1 through set 31 reversed.
+void test_mirror_wrap() {
+  EnsembleParams p = plain_params();
+  for (auto& phase : p.coef) {
+    for (auto& h : phase) h = 0;
+  }
+  p.coef[31][5] = 1024;
+  p.coef[32][4] = 1024;
+  Acquisition acq{8, 128, std::vector<int16_t>(8 * 128, 0)};
+  for (int n = 0; n < 8; n++) acq.samples[n * 128 + 10] = int16_t(10 * (n + 1));
+  Derived d = derive(p, 128);
+
+  const int32_t wrap_t0[3] = {-378, -382, -386};
+  const int32_t wrap_sum[3] = {70, 60, 20};
+  for (int i = 0; i < 3; i++) {
+    p.t0 = wrap_t0[i];
+    CHECK_EQ(t64(base8(256, p.t0), 256), 223 + i);
+    CHECK_EQ(column_sum(p, d, 0, acq, 10, 2, 128), wrap_sum[i]);
+  }
 }
 
 // Every sample 1000, rows 128..135 at M = 32: each element adds 1000
@@ -650,6 +693,7 @@ void run_numeric_tests() {
   test_interp();
   test_contrib_and_output();
   test_taps();
+  test_mirror_wrap();
   test_beamform_flat();
   test_capture();
   test_band_span();
