@@ -60,24 +60,13 @@ module cbf_datapath
   // Bank fields used after the delay generator
   shift_t [1:0] out_shift;
   addr_t  [1:0] image_base;
+  logic   [1:0] bank_set;
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       out_shift[bank]  = i_cfg[bank].out_shift;
       image_base[bank] = i_cfg[bank].image_base;
-    end
-  end
-
-  // Coefficient set of each bank
-  //
-  // The selection is registered so that its broadcast to every slice starts from a
-  // flop. A bank's set changes only while none of its bands is held, so the cycle of
-  // lag is never seen.
-  coef_table_t [1:0] coef_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int bank = 0; bank < 2; bank++) begin
-      coef_r[bank] <= i_coef_set[i_cfg[bank].coef_set];
+      bank_set[bank]   = i_cfg[bank].coef_set;
     end
   end
 
@@ -133,7 +122,8 @@ module cbf_datapath
   cbf_interp_array u_interp (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_coef     (coef_r),
+      .i_coef_set (i_coef_set),
+      .i_bank_set (bank_set),
       .i_valid    (dly_valid),
       .i_ctx      (dly_ctx),
       .i_base     (dly_base),
@@ -223,15 +213,5 @@ module cbf_datapath
   a_pix_after_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pix_valid |-> pix_ctx.band.role inside {ROLE_LAST, ROLE_ONLY})
   else $error("output beat from a pass that does not produce output");
-
-`ifndef SYNTHESIS
-  logic coef_current;
-
-  assign coef_current = coef_r[dly_ctx.band.bank] == i_coef_set[i_cfg[dly_ctx.band.bank].coef_set];
-
-  a_coef_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dly_valid |-> coef_current)
-  else $error("coefficient set of bank %0d changed under a running band", dly_ctx.band.bank);
-`endif
 
 endmodule

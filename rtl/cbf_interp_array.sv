@@ -1,7 +1,8 @@
 // Interpolation array: one slice per channel, each forming NUM_DEPTHS apodized,
 // interpolated samples per beat. We add the receive delay of every ring position to
-// the base of both columns of the pair in the first stage, so each slice only picks
-// its column, and slices e and e + APERTURE share the adds and the weight delay line.
+// the base of both columns of the pair once, right after the input registers, so each
+// slice only picks its column, and slices e and e + APERTURE share the adds and the
+// weight delay line.
 // The array has a fixed latency of INTERP_LATENCY cycles and never stalls.
 
 module cbf_interp_array
@@ -11,11 +12,14 @@ module cbf_interp_array
     input logic i_rst_n,
 
     // Beat from the delay generator
-    input logic                                         i_valid,
-    input beat_ctx_t                                    i_ctx,
-    input base_t       [NUM_DEPTHS-1:0][           1:0] i_base,
-    input dly_entry_t  [  APERTURE-1:0][NUM_DEPTHS-1:0] i_ring,
-    input coef_table_t [           1:0]                 i_coef,
+    input logic                                        i_valid,
+    input beat_ctx_t                                   i_ctx,
+    input base_t      [NUM_DEPTHS-1:0][           1:0] i_base,
+    input dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0] i_ring,
+
+    // Coefficient sets of both epochs and the set of each bank
+    input coef_table_t [1:0] i_coef_set,
+    input logic        [1:0] i_bank_set,
 
     // Channel buffer reads
     output logic                                       o_rd_valid,
@@ -32,12 +36,13 @@ module cbf_interp_array
 
   // Stage of each step, counted in cycles after i_valid. From the window the slice
   // takes one stage for the taps and coefficients, one for the partial products,
-  // four for the tap sum and two for the weight.
-  localparam int DELAY_STAGE = 1;
-  localparam int RD_STAGE = 2;
+  // one per level of the tap tree and one to join its halves, and two for the weight.
+  localparam int INPUT_STAGE = 1;
+  localparam int DELAY_STAGE = 2;
+  localparam int RD_STAGE = 3;
   localparam int WINDOW_STAGE = RD_STAGE + CHBUF_RD_LAT;
   localparam int PRODUCT_STAGE = WINDOW_STAGE + 1;
-  localparam int WEIGHT_STAGE = PRODUCT_STAGE + 5;
+  localparam int WEIGHT_STAGE = PRODUCT_STAGE + 2 + $clog2(NUM_TAPS);
   localparam int OUT_STAGE = WEIGHT_STAGE + 2;
 
   localparam int TSUM_W = BASE_W + 1;
@@ -77,6 +82,23 @@ module cbf_interp_array
     ctx_r <= {ctx_r[OUT_STAGE-1:1], i_ctx};
   end
 
+  // Delays of the beat
+  //
+  // The base and the receive delays are registered before they are added. Each base
+  // drives the adds of every ring position, and taken straight from the ports the
+  // fan-out and the add did not fit one cycle.
+  base_t [NUM_DEPTHS-1:0][1:0] base_r;
+  rx_t [APERTURE-1:0][NUM_DEPTHS-1:0] rx_r;
+
+  always_ff @(posedge i_clk) begin
+    base_r <= i_base;
+    for (int ring = 0; ring < APERTURE; ring++) begin
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        rx_r[ring][depth] <= i_ring[ring][depth].rx;
+      end
+    end
+  end
+
   // Total delay of each ring position for both columns, and the band's window
   // limits seen from the first tap
   tsum_t  [APERTURE-1:0][NUM_DEPTHS-1:0][1:0] tsum;
@@ -88,8 +110,8 @@ module cbf_interp_array
     for (int ring = 0; ring < APERTURE; ring++) begin
       for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
         for (int column = 0; column < 2; column++) begin
-          tsum[ring][depth][column] = tsum_t'(i_base[depth][column])
-                                      + tsum_t'({1'b0, i_ring[ring][depth].rx});
+          tsum[ring][depth][column] = tsum_t'(base_r[depth][column])
+                                      + tsum_t'({1'b0, rx_r[ring][depth]});
         end
       end
     end
@@ -103,29 +125,33 @@ module cbf_interp_array
         end
       end
     end
-    pos_lead_r    <= i_ctx.band.pos_off - pos_t'(TAP_LEAD);
-    length_lead_r <= i_ctx.band.length + len_t'(TAP_LEAD);
+    pos_lead_r    <= ctx_r[INPUT_STAGE].band.pos_off - pos_t'(TAP_LEAD);
+    length_lead_r <= ctx_r[INPUT_STAGE].band.length + len_t'(TAP_LEAD);
   end
 
   // Weights wait for the filtered samples, and the slices take them a cycle ahead
-  apod_t [WEIGHT_STAGE-1:DELAY_STAGE][APERTURE-1:0][NUM_DEPTHS-1:0] weight_r;
+  apod_t [WEIGHT_STAGE-1:INPUT_STAGE][APERTURE-1:0][NUM_DEPTHS-1:0] weight_r;
 
   always_ff @(posedge i_clk) begin
     for (int ring = 0; ring < APERTURE; ring++) begin
       for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        weight_r[DELAY_STAGE][ring][depth] <= i_ring[ring][depth].weight;
+        weight_r[INPUT_STAGE][ring][depth] <= i_ring[ring][depth].weight;
       end
     end
-    for (int stage = DELAY_STAGE + 1; stage < WEIGHT_STAGE; stage++) begin
+    for (int stage = INPUT_STAGE + 1; stage < WEIGHT_STAGE; stage++) begin
       weight_r[stage] <= weight_r[stage-1];
     end
   end
 
   // Coefficients of the beat's bank
+  //
+  // This is the only register of the table on its way from the register file, so
+  // the broadcast to the slices starts from a flop. A bank's set stays put while
+  // any of its bands is in flight.
   coef_table_t coef_r;
 
   always_ff @(posedge i_clk) begin
-    coef_r <= i_coef[ctx_r[WINDOW_STAGE-1].band.bank];
+    coef_r <= i_coef_set[i_bank_set[ctx_r[WINDOW_STAGE-1].band.bank]];
   end
 
   // Column of each slice, registered for the delay stage and the output, and a
@@ -138,7 +164,7 @@ module cbf_interp_array
 
   always_comb begin
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      delay_sel[channel]     = column_of(channel, i_ctx.pair);
+      delay_sel[channel]     = column_of(channel, ctx_r[INPUT_STAGE].pair);
       weight_active[channel] = column_of(channel, ctx_r[WEIGHT_STAGE-1].pair) != COL_IDLE;
       out_sel[channel]       = column_of(channel, ctx_r[OUT_STAGE-1].pair);
     end
@@ -215,7 +241,7 @@ module cbf_interp_array
   end
 
   delay_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> t64_fits)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[INPUT_STAGE] |-> t64_fits)
   else $error("total delay outside %0d bits", DELAY_W);
 
   valid_known :
@@ -228,10 +254,22 @@ module cbf_interp_array
                                && (i_ctx.final_cycle == (i_ctx.pair == pair_t'(NUM_PAIRS - 1))))
   else $error("pair %0d with first %0b and final %0b", i_ctx.pair, i_ctx.first, i_ctx.final_cycle);
 
+  // The table sampled for a beat is the set its bank held when the beat came in
+  coef_table_t entry_coef;
+
+  assign entry_coef = i_coef_set[i_bank_set[i_ctx.band.bank]];
+
+  coef_of_beat_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r[WINDOW_STAGE] |-> coef_r == $past(
+      entry_coef, WINDOW_STAGE
+  ))
+  else $error("coefficients of bank %0d changed under a beat", ctx_r[WINDOW_STAGE].band.bank);
+
   band_never_stalls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_valid && !i_ctx.final_cycle) |=> i_valid
-                                                       && (i_ctx.pair == ctx_r[DELAY_STAGE].pair + 1'b1))
-  else $error("band broken after pair %0d", ctx_r[DELAY_STAGE].pair);
+                                                       && (i_ctx.pair == ctx_r[INPUT_STAGE].pair + 1'b1))
+  else $error("band broken after pair %0d", ctx_r[INPUT_STAGE].pair);
 
 endmodule

@@ -1,7 +1,7 @@
 // Interpolation slice of one channel. It keeps the delays of its own column, asks
-// the channel buffer for the window that starts at the depth-0 row n - 3, and while
+// the channel buffer for the window that starts at the depth-0 row n - 2, and while
 // the read is in flight it carries each depth's rise over that row and its phase.
-// Every depth then picks its eight taps and its coefficients (phases above 32 take
+// Every depth then picks its six taps and its coefficients (phases above 32 take
 // the stored set 64 - p in reverse order), multiplies each in two halves and sums
 // the products in a tree before the weight is applied, also in two halves.
 
@@ -47,6 +47,7 @@ module cbf_interp_slice
   localparam int PROD_ROUND = 1 << (PROD_SHIFT - 1);
   localparam int SUM_ROUND = 1 << (PROD_SHIFT + FSUM_SHIFT - 1);
   localparam int WEIGHT_ROUND = 1 << (APOD_SHIFT - 1);
+  localparam int LEVELS = $clog2(NUM_TAPS);
 
   if (BUF_BLOCK - 1 + SPAN > BUF_WINDOW) begin : g_span_check
     $error("a window of %0d positions cannot hold a span of %0d", BUF_WINDOW, SPAN);
@@ -56,8 +57,8 @@ module cbf_interp_slice
     $error("a product half is wider than its rounding shift");
   end
 
-  if (NUM_TAPS != 8) begin : g_tree_check
-    $error("the tap tree is written for eight taps, not %0d", NUM_TAPS);
+  if (HIGH_W + LEVELS > FSUM_W) begin : g_tree_check
+    $error("a tree of %0d taps outgrows the %0d-bit tap sum", NUM_TAPS, FSUM_W);
   end
 
   typedef logic signed [TAPROW_W-1:0] tap_row_t;
@@ -213,8 +214,6 @@ module cbf_interp_slice
   // half also carries the 2^3 rounding of the tap sum, as 2^9 before its shift.
   high_t        high_product[NUM_DEPTHS][NUM_TAPS];
   low_product_t low_product [NUM_DEPTHS][NUM_TAPS];
-  high_t        high_r      [NUM_DEPTHS][NUM_TAPS];
-  low_t         low_r       [NUM_DEPTHS][NUM_TAPS];
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
@@ -228,51 +227,59 @@ module cbf_interp_slice
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      for (int index = 0; index < NUM_TAPS; index++) begin
-        high_r[depth][index] <= high_product[depth][index];
-        low_r[depth][index]  <= low_t'(low_product[depth][index] >>> PROD_SHIFT);
-      end
-    end
-  end
-
   // Tap sum
   //
   // High and low halves are summed in trees of their own that meet at the end,
-  // which holds fewer bits in flight than forming each tap's q first.
-  logic signed [  HIGH_W:0] high_pair_r[NUM_DEPTHS] [NUM_TAPS/2];
-  logic signed [HIGH_W+1:0] high_quad_r[NUM_DEPTHS] [NUM_TAPS/4];
-  filter_sum_t              high_all_r [NUM_DEPTHS];
-  logic signed [   LOW_W:0] low_pair_r [NUM_DEPTHS] [NUM_TAPS/2];
-  logic signed [ LOW_W+1:0] low_quad_r [NUM_DEPTHS] [NUM_TAPS/4];
-  logic signed [ LOW_W+2:0] low_all_r  [NUM_DEPTHS];
-  filter_sum_t              filter_sum [NUM_DEPTHS];
-  interp_t                  interp_r   [NUM_DEPTHS];
+  // which holds fewer bits in flight than forming each tap's q first. Level 0 holds
+  // the products. Every further level adds neighbouring nodes, one bit wider, and
+  // passes an odd last node on.
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
+    localparam int NODES = (NUM_TAPS + (1 << level) - 1) >> level;
 
-  always_ff @(posedge i_clk) begin
-    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      for (int pair = 0; pair < NUM_TAPS / 2; pair++) begin
-        high_pair_r[depth][pair] <= (HIGH_W + 1)'(high_r[depth][2*pair])
-                                    + (HIGH_W + 1)'(high_r[depth][2*pair+1]);
-        low_pair_r[depth][pair] <= (LOW_W + 1)'(low_r[depth][2*pair])
-                                   + (LOW_W + 1)'(low_r[depth][2*pair+1]);
+    logic signed [HIGH_W+level-1:0] high_r[NUM_DEPTHS][NODES];
+    logic signed [ LOW_W+level-1:0] low_r [NUM_DEPTHS][NODES];
+
+    if (level == 0) begin : g_products
+      always_ff @(posedge i_clk) begin
+        for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+          for (int index = 0; index < NUM_TAPS; index++) begin
+            high_r[depth][index] <= high_product[depth][index];
+            low_r[depth][index]  <= low_t'(low_product[depth][index] >>> PROD_SHIFT);
+          end
+        end
       end
-      for (int quad = 0; quad < NUM_TAPS / 4; quad++) begin
-        high_quad_r[depth][quad] <= (HIGH_W + 2)'(high_pair_r[depth][2*quad])
-                                    + (HIGH_W + 2)'(high_pair_r[depth][2*quad+1]);
-        low_quad_r[depth][quad] <= (LOW_W + 2)'(low_pair_r[depth][2*quad])
-                                   + (LOW_W + 2)'(low_pair_r[depth][2*quad+1]);
+    end else begin : g_sums
+      localparam int INPUTS = (NUM_TAPS + (1 << (level - 1)) - 1) >> (level - 1);
+
+      for (genvar node = 0; node < NODES; node++) begin : g_node
+        if (2 * node + 1 < INPUTS) begin : g_add
+          always_ff @(posedge i_clk) begin
+            for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+              high_r[depth][node] <= (HIGH_W + level)'(g_level[level-1].high_r[depth][2*node])
+                                     + (HIGH_W + level)'(g_level[level-1].high_r[depth][2*node+1]);
+              low_r[depth][node] <= (LOW_W + level)'(g_level[level-1].low_r[depth][2*node])
+                                    + (LOW_W + level)'(g_level[level-1].low_r[depth][2*node+1]);
+            end
+          end
+        end else begin : g_pass
+          always_ff @(posedge i_clk) begin
+            for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+              high_r[depth][node] <= (HIGH_W + level)'(g_level[level-1].high_r[depth][2*node]);
+              low_r[depth][node]  <= (LOW_W + level)'(g_level[level-1].low_r[depth][2*node]);
+            end
+          end
+        end
       end
-      high_all_r[depth] <= filter_sum_t'(high_quad_r[depth][0])
-                           + filter_sum_t'(high_quad_r[depth][1]);
-      low_all_r[depth] <= (LOW_W + 3)'(low_quad_r[depth][0]) + (LOW_W + 3)'(low_quad_r[depth][1]);
     end
   end
 
+  filter_sum_t filter_sum[NUM_DEPTHS];
+  interp_t     interp_r  [NUM_DEPTHS];
+
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      filter_sum[depth] = high_all_r[depth] + filter_sum_t'(low_all_r[depth]);
+      filter_sum[depth] = filter_sum_t'(g_level[LEVELS].high_r[depth][0])
+                          + filter_sum_t'(g_level[LEVELS].low_r[depth][0]);
     end
   end
 

@@ -50,7 +50,7 @@ package cbf_pkg;
   localparam int PHASE_W = $clog2(NUM_PHASES);
   localparam int COEF_SETS = NUM_PHASES / 2 + 1;  // phases 0..32 stored, the rest mirrored
   localparam int COEF_SET_W = $clog2(COEF_SETS);
-  localparam int NUM_TAPS = 8;
+  localparam int NUM_TAPS = 6;
   localparam int TAP_LEAD = NUM_TAPS / 2 - 1;  // taps before row n
   localparam int NUM_EQ_COEFS = 3;  // symmetric 5-tap equalizer
   localparam int TAG_W = 3;  // ensemble tag on every burst and band
@@ -66,7 +66,7 @@ package cbf_pkg;
   localparam int PROD_W = SAMPLE_W + COEF_W;  // 26: sample x coefficient
   localparam int PROD_SHIFT = 6;
   localparam int TAPQ_W = PROD_W - PROD_SHIFT;  // 20: rounded product, Q.4
-  localparam int FSUM_W = TAPQ_W + $clog2(NUM_TAPS);  // 23: sum of eight taps, Q.4
+  localparam int FSUM_W = TAPQ_W + $clog2(NUM_TAPS);  // 23: sum of the taps, Q.4
   localparam int FSUM_SHIFT = 4;
   localparam int INTERP_W = FSUM_W - FSUM_SHIFT;  // 19: interpolated sample
   localparam int APROD_W = INTERP_W + APOD_W + 1;  // 30: times weight
@@ -122,7 +122,7 @@ package cbf_pkg;
 
   // Fixed latencies between units
   localparam int CHBUF_RD_LAT = 2;  // read block to window data
-  localparam int INTERP_LATENCY = CHBUF_RD_LAT + 10;  // interpolation array, beat in to contributions out
+  localparam int INTERP_LATENCY = CHBUF_RD_LAT + 11;  // interpolation array, beat in to contributions out
   localparam int OUT_BUFFERS = 4;  // output band buffers, one credit each
 
   // APB

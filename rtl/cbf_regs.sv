@@ -111,7 +111,7 @@ module cbf_regs
   localparam int BASE_HIGH_W = AXI_ADDR_W - APB_DATA_W;
 
   // Reset and constant values
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'hCBF0_0200;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'hCBF0_0300;
   localparam logic [LEN_W-1:0] ACQ_LENGTH_RESET = LEN_W'(2560);
   localparam coef_t EQ_CENTER_RESET = coef_t'(1 << COEF_FRAC);
   localparam logic [APB_DATA_W-1:0] PARAM_VALUE = {
@@ -141,6 +141,14 @@ module cbf_regs
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [COUNTER_W-1:0] counter_t;
   typedef logic [COUNT_W-1:0] count_t;
+
+  // Every stored phase takes eight words of the map. The words past its taps are
+  // reserved: they read 0 and ignore writes, without an error.
+  localparam int PHASE_WORDS = 8;
+
+  if (NUM_TAPS > PHASE_WORDS) begin : g_phase_words_check
+    $error("%0d taps do not fit the %0d words of a phase", NUM_TAPS, PHASE_WORDS);
+  end
 
   // Word addresses
   localparam word_t WORD_ID = word_t'('h000 >> 2);
@@ -173,7 +181,7 @@ module cbf_regs
   localparam word_t WORD_EQ_FIRST = word_t'('h310 >> 2);
   localparam word_t WORD_EQ_LAST = WORD_EQ_FIRST + word_t'(NUM_EQ_COEFS - 1);
   localparam word_t WORD_INTERP_FIRST = word_t'('h400 >> 2);
-  localparam word_t WORD_INTERP_LAST = WORD_INTERP_FIRST + word_t'(COEF_SETS * NUM_TAPS - 1);
+  localparam word_t WORD_INTERP_LAST = WORD_INTERP_FIRST + word_t'(COEF_SETS * PHASE_WORDS - 1);
 
   // Index bits of the register arrays
   localparam int COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
@@ -181,7 +189,7 @@ module cbf_regs
   localparam int MASK_READ_WORDS = 1 << MASK_INDEX_W;
   localparam int EQ_INDEX_W = $clog2(NUM_EQ_COEFS);
   localparam int EQ_READ_WORDS = 1 << EQ_INDEX_W;
-  localparam int TAP_INDEX_W = $clog2(NUM_TAPS);
+  localparam int TAP_INDEX_W = $clog2(PHASE_WORDS);
   localparam int COEF_INDEX_W = COEF_SET_W + TAP_INDEX_W;
   localparam int INTERP_READ_SETS = 1 << COEF_SET_W;
   localparam int MASK_WORD_BITS = (NUM_CHANNELS < APB_DATA_W) ? NUM_CHANNELS : APB_DATA_W;
@@ -216,73 +224,73 @@ module cbf_regs
   end
 
   // APB pipeline
-  logic                                                       setup;
-  logic                                                       access;
-  logic                                                       write_full;
-  word_t                                                      setup_word;
-  logic        [                   INDEX_W-1:0]               setup_index;
-  logic        [                APB_DATA_W-1:0]               read_data;
-  logic                                                       read_mapped;
-  select_e                                                    read_select;
-  logic                                                       ready_r;
-  logic        [                APB_DATA_W-1:0]               prdata_r;
-  logic                                                       slverr_r;
-  select_e                                                    select_r;
-  logic        [                   INDEX_W-1:0]               index_r;
-  select_e                                                    write_select;
+  logic                                                          setup;
+  logic                                                          access;
+  logic                                                          write_full;
+  word_t                                                         setup_word;
+  logic        [                   INDEX_W-1:0]                  setup_index;
+  logic        [                APB_DATA_W-1:0]                  read_data;
+  logic                                                          read_mapped;
+  select_e                                                       read_select;
+  logic                                                          ready_r;
+  logic        [                APB_DATA_W-1:0]                  prdata_r;
+  logic                                                          slverr_r;
+  select_e                                                       select_r;
+  logic        [                   INDEX_W-1:0]                  index_r;
+  select_e                                                       write_select;
 
   // Registers
-  logic                                                       enable_r;
-  logic                                                       arm_r;
-  logic                                                       disarm_r;
-  logic                                                       resume_r;
-  logic        [                     IRQ_W-1:0]               irq_status_r;
-  logic        [                     IRQ_W-1:0]               irq_status_nxt;
-  logic        [                     IRQ_W-1:0]               irq_enable_r;
-  logic        [                     IRQ_W-1:0]               irq_enable_nxt;
-  logic        [                     IRQ_W-1:0]               irq_set;
-  logic        [                     IRQ_W-1:0]               irq_clear;
-  logic                                                       irq_r;
-  logic        [                     LEN_W-1:0]               acq_length_r;
-  logic        [     APB_DATA_W-1:ACQ_BASE_LSB]               acq_base_low_r;
-  logic        [               BASE_HIGH_W-1:0]               acq_base_high_r;
-  logic        [    APB_DATA_W-1:RING_BASE_LSB]               desc_base_low_r;
-  logic        [               BASE_HIGH_W-1:0]               desc_base_high_r;
-  logic        [                    RING_W-1:0]               desc_size_r;
-  logic        [                    RING_W-1:0]               desc_tail_r;
-  logic        [    APB_DATA_W-1:RING_BASE_LSB]               cpl_base_low_r;
-  logic        [               BASE_HIGH_W-1:0]               cpl_base_high_r;
-  logic        [                    RING_W-1:0]               cpl_size_r;
-  logic        [                    RING_W-1:0]               cpl_tail_r;
-  sample_t     [              NUM_CHANNELS-1:0]               offset_r;
-  logic        [              NUM_CHANNELS-1:0]               mask_r;
-  logic        [MASK_READ_WORDS*APB_DATA_W-1:0]               mask_words;
-  coef_t       [              NUM_EQ_COEFS-1:0]               eq_r;
-  coef_t       [             EQ_READ_WORDS-1:0]               eq_words;
-  coef_table_t                                                interp_r;
-  coef_t       [          INTERP_READ_SETS-1:0][NUM_TAPS-1:0] interp_words;
+  logic                                                          enable_r;
+  logic                                                          arm_r;
+  logic                                                          disarm_r;
+  logic                                                          resume_r;
+  logic        [                     IRQ_W-1:0]                  irq_status_r;
+  logic        [                     IRQ_W-1:0]                  irq_status_nxt;
+  logic        [                     IRQ_W-1:0]                  irq_enable_r;
+  logic        [                     IRQ_W-1:0]                  irq_enable_nxt;
+  logic        [                     IRQ_W-1:0]                  irq_set;
+  logic        [                     IRQ_W-1:0]                  irq_clear;
+  logic                                                          irq_r;
+  logic        [                     LEN_W-1:0]                  acq_length_r;
+  logic        [     APB_DATA_W-1:ACQ_BASE_LSB]                  acq_base_low_r;
+  logic        [               BASE_HIGH_W-1:0]                  acq_base_high_r;
+  logic        [    APB_DATA_W-1:RING_BASE_LSB]                  desc_base_low_r;
+  logic        [               BASE_HIGH_W-1:0]                  desc_base_high_r;
+  logic        [                    RING_W-1:0]                  desc_size_r;
+  logic        [                    RING_W-1:0]                  desc_tail_r;
+  logic        [    APB_DATA_W-1:RING_BASE_LSB]                  cpl_base_low_r;
+  logic        [               BASE_HIGH_W-1:0]                  cpl_base_high_r;
+  logic        [                    RING_W-1:0]                  cpl_size_r;
+  logic        [                    RING_W-1:0]                  cpl_tail_r;
+  sample_t     [              NUM_CHANNELS-1:0]                  offset_r;
+  logic        [              NUM_CHANNELS-1:0]                  mask_r;
+  logic        [MASK_READ_WORDS*APB_DATA_W-1:0]                  mask_words;
+  coef_t       [              NUM_EQ_COEFS-1:0]                  eq_r;
+  coef_t       [             EQ_READ_WORDS-1:0]                  eq_words;
+  coef_table_t                                                   interp_r;
+  coef_t       [          INTERP_READ_SETS-1:0][PHASE_WORDS-1:0] interp_words;
 
   // Epoch
-  logic                                                       arm_take;
-  logic                                                       arm_due;
-  logic                                                       arm_go;
-  logic                                                       arm_wait_r;
-  logic                                                       epoch_start_r;
-  logic        [                   EPOCH_W-1:0]               epoch_r;
+  logic                                                          arm_take;
+  logic                                                          arm_due;
+  logic                                                          arm_go;
+  logic                                                          arm_wait_r;
+  logic                                                          epoch_start_r;
+  logic        [                   EPOCH_W-1:0]                  epoch_r;
 
   // Counters
-  counter_t    [              NUM_COUNTERS-1:0]               counter_r;
-  count_t      [              NUM_COUNTERS-1:0]               counter_inc;
-  logic        [                APB_DATA_W-1:0]               status_value;
-  logic        [           COUNTER_INDEX_W-1:0]               counter_index;
-  logic        [                 CHANNEL_W-1:0]               offset_index;
-  logic        [              MASK_INDEX_W-1:0]               mask_index;
-  logic        [                EQ_INDEX_W-1:0]               eq_index;
-  logic        [              COEF_INDEX_W-1:0]               coef_index;
-  logic        [                COEF_SET_W-1:0]               coef_phase;
-  logic        [               TAP_INDEX_W-1:0]               coef_tap;
-  logic        [                COEF_SET_W-1:0]               write_phase;
-  logic        [               TAP_INDEX_W-1:0]               write_tap;
+  counter_t    [              NUM_COUNTERS-1:0]                  counter_r;
+  count_t      [              NUM_COUNTERS-1:0]                  counter_inc;
+  logic        [                APB_DATA_W-1:0]                  status_value;
+  logic        [           COUNTER_INDEX_W-1:0]                  counter_index;
+  logic        [                 CHANNEL_W-1:0]                  offset_index;
+  logic        [              MASK_INDEX_W-1:0]                  mask_index;
+  logic        [                EQ_INDEX_W-1:0]                  eq_index;
+  logic        [              COEF_INDEX_W-1:0]                  coef_index;
+  logic        [                COEF_SET_W-1:0]                  coef_phase;
+  logic        [               TAP_INDEX_W-1:0]                  coef_tap;
+  logic        [                COEF_SET_W-1:0]                  write_phase;
+  logic        [               TAP_INDEX_W-1:0]                  write_tap;
 
   // Phases of a transfer
   assign setup = i_psel && !i_penable;
@@ -407,7 +415,7 @@ module cbf_regs
       [WORD_INTERP_FIRST : WORD_INTERP_LAST]: begin
         setup_index[COEF_INDEX_W-1:0] = coef_index;
         read_data = APB_DATA_W'(unsigned'(interp_words[coef_phase][coef_tap]));
-        read_select = SEL_INTERP;
+        if (int'(coef_tap) < NUM_TAPS) read_select = SEL_INTERP;
       end
       default: read_mapped = 1'b0;
     endcase
@@ -562,7 +570,9 @@ module cbf_regs
     eq_words                     = '0;
     eq_words[NUM_EQ_COEFS-1:0]   = eq_r;
     interp_words                 = '0;
-    interp_words[COEF_SETS-1:0]  = interp_r;
+    for (int set = 0; set < COEF_SETS; set++) begin
+      interp_words[set][NUM_TAPS-1:0] = interp_r[set];
+    end
   end
 
   assign o_interp_coef = interp_r;

@@ -1,8 +1,8 @@
 // Row ranges of bands and passes
 
-// A request names an angle and a run of image rows. The lowest row read is n - 3 at the
+// A request names an angle and a run of image rows. The lowest row read is n - 2 at the
 // first row, the leading column and offset 0, where the receive delay is r / 2 exactly.
-// The highest is n + 4 at the last row, the trailing column and the widest aperture
+// The highest is n + 3 at the last row, the trailing column and the widest aperture
 // offset, which takes one square root. Both use the datapath's roundings, then are
 // clipped to the acquisition. Results leave in request order at a fixed latency and
 // are steered to the requester's queue, so a requester keeps room for what it asked.

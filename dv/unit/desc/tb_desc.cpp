@@ -682,7 +682,8 @@ void Bench::set_enable(bool on) {
 void Bench::new_coefs() {
   for (int p = 0; p < kSets; p++) {
     for (int j = 0; j < kTaps; j++) {
-      reg_write(cbf::reg::kInterpCoef + uint32_t(4 * kTaps * p + 4 * j), uint32_t(range(0, 4095)));
+      reg_write(cbf::reg::kInterpCoef + cbf::reg::kInterpCoefStride * uint32_t(p) + uint32_t(4 * j),
+                uint32_t(range(0, 4095)));
     }
   }
 }
@@ -1200,9 +1201,13 @@ void Bench::observe(const int* out, const svBitVecVal* wdata, const svBitVecVal*
   dut_arm_hold_ = out[kArmHold] != 0;
 }
 
+// The two sets are packed back to back, so the second need not start on a word
 Table Bench::set_table(const svBitVecVal* coef_set, int set) const {
   Table t{};
-  for (int w = 0; w < kTableWords; w++) t[size_t(w)] = uint32_t(coef_set[set * kTableWords + w]);
+  for (int w = 0; w < kTableWords; w++) {
+    int width = std::min(32, kTableBits - 32 * w);
+    t[size_t(w)] = uint32_t(get_bits(coef_set, set * kTableBits + 32 * w, width));
+  }
   return t;
 }
 

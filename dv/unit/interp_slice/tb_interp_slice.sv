@@ -52,6 +52,7 @@ module tb_interp_slice;
   base_t       [  NUM_DEPTHS-1:0][             1:0] in_base = '0;
   dly_entry_t  [    APERTURE-1:0][  NUM_DEPTHS-1:0] in_ring = '0;
   coef_table_t [             1:0]                   coef = '0;
+  logic        [             1:0]                   bank_set = '0;
   logic                                             rd_valid;
   block_t      [NUM_CHANNELS-1:0]                   rd_block;
   sample_t     [NUM_CHANNELS-1:0][  BUF_WINDOW-1:0] rd_data;
@@ -68,7 +69,8 @@ module tb_interp_slice;
       .i_ctx      (in_ctx),
       .i_base     (in_base),
       .i_ring     (in_ring),
-      .i_coef     (coef),
+      .i_coef_set (coef),
+      .i_bank_set (bank_set),
       .o_rd_valid (rd_valid),
       .o_rd_block (rd_block),
       .i_rd_data  (rd_data),
@@ -115,7 +117,7 @@ module tb_interp_slice;
   logic                                           last_read_final = 1'b0;
 
   // Corners that the stimulus must reach. A filter is live when one of its taps is
-  // read; the chain's extremes are eight taps of -8192 or 8191 times -2048,
+  // read; the chain's extremes are six taps of -8192 or 8191 times -2048,
   // weighted by 1023.
   int                                             phase_seen             [NUM_PHASES];
   int                                             phase_random_live      [NUM_PHASES];
@@ -297,6 +299,8 @@ module tb_interp_slice;
   localparam int SAMPLE_PLAN[PLANNED] = '{0, 1, 2, 3, 2, 3, 4, 0};
   localparam int COEF_PLAN[PLANNED] = '{0, 1, 2, 2, 3, 3, 4, 4};
 
+  // Both coefficient sets are drawn anew, and the first segments give the banks
+  // every pairing of sets, shared ones included
   function automatic void fill_segment(int segment);
     int sample_mode = (segment < PLANNED) ? SAMPLE_PLAN[segment] : int'($urandom % 5);
     coef_mode = (segment < PLANNED) ? COEF_PLAN[segment] : int'($urandom % 5);
@@ -304,11 +308,18 @@ module tb_interp_slice;
       for (int pos = 0; pos < BUF_DEPTH; pos++)
       buffer[ch][pos] = sample_t'(sample_value(sample_mode));
     end
+    for (int epoch_set = 0; epoch_set < 2; epoch_set++) begin
+      for (int set = 0; set < COEF_SETS; set++) begin
+        for (int tap = 0; tap < NUM_TAPS; tap++) begin
+          coef[epoch_set][set][tap] = coef_t'(coef_value(coef_mode));
+        end
+      end
+    end
+    bank_set = (segment < 4) ? 2'(segment) : 2'($urandom);
     for (int bank = 0; bank < 2; bank++) begin
       for (int set = 0; set < COEF_SETS; set++) begin
         for (int tap = 0; tap < NUM_TAPS; tap++) begin
-          coef[bank][set][tap] = coef_t'(coef_value(coef_mode));
-          tb_set_coef(bank, set, tap, int'(coef[bank][set][tap]));
+          tb_set_coef(bank, set, tap, int'(coef[bank_set[bank]][set][tap]));
         end
       end
     end

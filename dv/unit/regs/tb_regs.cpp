@@ -66,7 +66,8 @@ static_assert(CBF_REG_OFFSET(0) == cbf::reg::kOffset, "OFFSET");
 static_assert(CBF_REG_MASK(0) == cbf::reg::kMask, "MASK");
 static_assert(CBF_REG_EQ_COEF(0) == cbf::reg::kEqCoef, "EQ_COEF");
 static_assert(CBF_REG_INTERP_COEF(0, 0) == cbf::reg::kInterpCoef, "INTERP_COEF");
-static_assert(CBF_REG_INTERP_COEF(1, 0) == cbf::reg::kInterpCoef + 4 * cbf::kNumTaps, "INTERP_COEF phase");
+static_assert(CBF_REG_INTERP_COEF(1, 0) == cbf::reg::kInterpCoef + cbf::reg::kInterpCoefStride,
+              "INTERP_COEF phase");
 static_assert(CBF_INTERP_PHASES == cbf::kNumPhases, "INTERP phases");
 static_assert(CBF_INTERP_SETS == cbf::kCoefSets, "INTERP stored phases");
 static_assert(CBF_INTERP_TAPS == cbf::kNumTaps, "INTERP taps");
@@ -132,6 +133,8 @@ enum Cover {
   kCovIrqHigh,
   kCovBlockRead,
   kCovBlockEpoch,
+  kCovReservedRead,
+  kCovReservedWrite,
   kCount
 };
 
@@ -162,6 +165,8 @@ const char* const kCoverName[kCount] = {
     "cycles with the interrupt high",
     "reads checked against the block model",
     "epoch numbers checked against the block model",
+    "reads of reserved coefficient words",
+    "writes to reserved coefficient words",
 };
 
 struct Pending {
@@ -268,10 +273,17 @@ struct Checker {
   bool in_offset(uint32_t a) const { return a >= CBF_REG_OFFSET(0) && a < CBF_REG_OFFSET(nc); }
   bool in_mask(uint32_t a) const { return a >= CBF_REG_MASK(0) && a < CBF_REG_MASK(mask_words); }
   bool in_eq(uint32_t a) const { return a >= CBF_REG_EQ_COEF(0) && a < CBF_REG_EQ_COEF(3); }
+  // Every stored phase has 32 bytes of the map; the words past its taps are reserved,
+  // read 0 and ignore writes
   bool in_interp(uint32_t a) const {
-    return a >= CBF_REG_INTERP_COEF(0, 0) &&
-           a <= CBF_REG_INTERP_COEF(CBF_INTERP_SETS - 1, CBF_INTERP_TAPS - 1);
+    return a >= CBF_REG_INTERP_COEF(0, 0) && a < CBF_REG_INTERP_COEF(CBF_INTERP_SETS, 0);
   }
+  static uint32_t interp_tap(uint32_t a) { return (a - CBF_REG_INTERP_COEF(0, 0)) % 32u / 4u; }
+  static int interp_index(uint32_t a) {
+    uint32_t phase = (a - CBF_REG_INTERP_COEF(0, 0)) / 32u;
+    return int(phase * CBF_INTERP_TAPS + interp_tap(a));
+  }
+  bool interp_reserved(uint32_t a) const { return in_interp(a) && interp_tap(a) >= CBF_INTERP_TAPS; }
 
   // Registers that only hold what software wrote, and so are predicted by the block model
   bool plain(uint32_t a) const {
@@ -320,7 +332,8 @@ struct Checker {
     if (in_offset(a)) return offset[(a - CBF_REG_OFFSET(0)) / 4];
     if (in_mask(a)) return mask[(a - CBF_REG_MASK(0)) / 4];
     if (in_eq(a)) return eq[(a - CBF_REG_EQ_COEF(0)) / 4];
-    if (in_interp(a)) return interp[(a - CBF_REG_INTERP_COEF(0, 0)) / 4];
+    if (interp_reserved(a)) return 0;
+    if (in_interp(a)) return interp[interp_index(a)];
     int k = counter_index(a);
     if (k >= 0) return counter[k];
     switch (a) {
@@ -394,8 +407,12 @@ struct Checker {
       eq[(a - CBF_REG_EQ_COEF(0)) / 4] = d & CBF_COEF_MASK;
       return 0;
     }
+    if (interp_reserved(a)) {
+      cover[kCovReservedWrite]++;
+      return 0;
+    }
     if (in_interp(a)) {
-      interp[(a - CBF_REG_INTERP_COEF(0, 0)) / 4] = d & CBF_COEF_MASK;
+      interp[interp_index(a)] = d & CBF_COEF_MASK;
       return 0;
     }
     switch (a) {
@@ -546,6 +563,7 @@ struct Checker {
       std::snprintf(name, sizeof name, "PRDATA of 0x%03x", pending.addr);
       expect(name, c.prdata, pending.data);
       cover[pending.slverr ? kCovUnmappedRead : kCovRead]++;
+      if (interp_reserved(pending.addr)) cover[kCovReservedRead]++;
     }
   }
 

@@ -419,6 +419,15 @@ module tb_regs;
     while (reset_left > 0) @(posedge clk);
   endtask
 
+  // Coefficient k of the table in tap order, and a reserved word past a phase's taps
+  function automatic int coef_addr(int k);
+    return 'h400 + 32 * (k / NUM_TAPS) + 4 * (k % NUM_TAPS);
+  endfunction
+
+  function automatic int reserved_coef_addr();
+    return 'h400 + 32 * $urandom_range(COEF_SETS - 1) + 4 * $urandom_range(NUM_TAPS, 7);
+  endfunction
+
   // Unmapped word addresses of this build
   function automatic int hole_addr();
     case ($urandom_range(
@@ -473,7 +482,8 @@ module tb_regs;
     else if (r < 50) a = 'h100 + 4 * $urandom_range(NC - 1);
     else if (r < 55) a = 'h300 + 4 * $urandom_range(MASK_WORDS - 1);
     else if (r < 60) a = 'h310 + 4 * $urandom_range(2);
-    else if (r < 78) a = 'h400 + 4 * $urandom_range(NUM_COEFS - 1);
+    else if (r < 75) a = coef_addr($urandom_range(NUM_COEFS - 1));
+    else if (r < 78) a = reserved_coef_addr();
     else if (r < 92) a = hole_addr();
     else a = $urandom_range('hFFC);
     if ($urandom_range(7) == 0) a = a | $urandom_range(3);
@@ -547,11 +557,23 @@ module tb_regs;
     for (int a = 0; a < 'h1000; a += 4) rd(a);
     drain();
 
+    // Reserved coefficient words read 0 and ignore writes, beside a tap that holds data
+    for (int i = 0; i < 40; i++) begin
+      automatic int phase = $urandom_range(COEF_SETS - 1);
+      automatic int last_tap = coef_addr(phase * NUM_TAPS + NUM_TAPS - 1);
+      automatic int reserved = 'h400 + 32 * phase + 4 * $urandom_range(NUM_TAPS, 7);
+      wr(last_tap, $urandom, 'hF, $urandom_range(1));
+      wr(reserved, $urandom | 1, 'hF, $urandom_range(1));
+      rd(reserved, $urandom_range(1));
+      rd(last_tap);
+    end
+    drain();
+
     // Strobes: only all four write
     for (int s = 0; s < 16; s++) begin
-      wr('h400 + 4 * s, $urandom, s);
+      wr(coef_addr(s), $urandom, s);
       wr('h030, $urandom, s);
-      rd('h400 + 4 * s);
+      rd(coef_addr(s));
       rd('h030);
     end
     drain();
@@ -598,10 +620,10 @@ module tb_regs;
 
     // Shadow coefficients around an accepted ARM
     events_on = 1'b0;
-    for (int k = 0; k < NUM_COEFS; k++) wr('h400 + 4 * k, $urandom);
+    for (int k = 0; k < NUM_COEFS; k++) wr(coef_addr(k), $urandom);
     wr('h008, 'h3);
-    for (int k = 0; k < NUM_COEFS; k++) wr('h400 + 4 * k, $urandom, 'hF, $urandom_range(1));
-    for (int k = 0; k < NUM_COEFS; k++) rd('h400 + 4 * k);
+    for (int k = 0; k < NUM_COEFS; k++) wr(coef_addr(k), $urandom, 'hF, $urandom_range(1));
+    for (int k = 0; k < NUM_COEFS; k++) rd(coef_addr(k));
     rd('h00C);
     wr('h008, 'h3);
     wr('h008, 'h3);
@@ -617,7 +639,7 @@ module tb_regs;
 
     // ARM and DISARM at random distances from an arming in progress
     for (int i = 0; i < 40; i++) begin
-      for (int k = 0; k < 4; k++) wr('h400 + 4 * $urandom_range(NUM_COEFS - 1), $urandom);
+      for (int k = 0; k < 4; k++) wr(coef_addr($urandom_range(NUM_COEFS - 1)), $urandom);
       wr('h008, ($urandom_range(3) == 0) ? 'h7 : 'h3, 'hF, $urandom_range(12));
       if ($urandom_range(1) == 0) wr('h008, 'h3, 'hF, $urandom_range(3));
       if ($urandom_range(2) == 0) wr('h008, 'h5, 'hF, $urandom_range(8));
@@ -630,7 +652,7 @@ module tb_regs;
     hold_mode = HOLD_ON;
     wr('h008, 'h2);
     repeat (10) rd('h00C, 2);
-    for (int k = 0; k < 16; k++) wr('h400 + 4 * $urandom_range(NUM_COEFS - 1), $urandom);
+    for (int k = 0; k < 16; k++) wr(coef_addr($urandom_range(NUM_COEFS - 1)), $urandom);
     wr('h008, 'h2, 'hF, 3);
     drain();
     hold_mode = HOLD_OFF;
@@ -676,7 +698,7 @@ module tb_regs;
     hold_mode = HOLD_RANDOM;
     drop_percent = 2;
     for (int i = 0; i < 200; i++) begin
-      if ($urandom_range(1) == 0) wr('h400 + 4 * $urandom_range(NUM_COEFS - 1), $urandom);
+      if ($urandom_range(1) == 0) wr(coef_addr($urandom_range(NUM_COEFS - 1)), $urandom);
       case ($urandom_range(3))
         0: wr('h008, 'h2, 'hF, $urandom_range(6));
         1: wr('h008, 'h4, 'hF, $urandom_range(6));
@@ -699,7 +721,7 @@ module tb_regs;
       reset_request = $urandom_range(4, 9);
       @(posedge clk);
       t = ($urandom_range(1) == 0) ? make(1'b0, random_addr(), 0) :
-          make(1'b1, 'h400 + 4 * $urandom_range(63), $urandom);
+          make(1'b1, coef_addr($urandom_range(63)), $urandom);
       queue.push_back(t);
       while (reset_left > 0) @(posedge clk);
       drain();

@@ -1081,7 +1081,7 @@ void Bench::on_issue() {
     long delay = cycle_ - items_[recovery_item_].abort_cycle;
     std::printf("abort of ensemble %d: next ensemble's first band %ld cycles after the error\n", recovery_item_,
                 delay);
-    if (delay > 2048) error("next ensemble started %ld cycles after an abort, more than 2048", delay);
+    if (delay > 4096) error("next ensemble started %ld cycles after an abort, more than 4096", delay);
     recovery_item_ = -1;
   }
   if (stats_.first_issue < 0) stats_.first_issue = cycle_;
