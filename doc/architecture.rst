@@ -2,7 +2,7 @@ Colonia-BF architecture
 =======================
 
 Colonia-BF is a delay-and-sum beamformer built around one wide array: 128 channel
-slices by 8 depths of 8-tap interpolators, forming 16 pixels every core cycle. RF
+slices by 8 depths of 6-tap interpolators, forming 16 pixels every core cycle. RF
 is captured into DRAM first and read back tile by tile into on-chip channel
 buffers, so the array never waits for the converter and several angles can be
 beamformed out of one buffer fill. The method follows the row-by-row delay-and-sum
@@ -46,7 +46,7 @@ Units
      - 128 cyclic buffers of 512 samples, a 32-sample window per channel per cycle
    * - interpolation array
      - ``cbf_interp*``
-     - 128 slices by 8 depths of 8-tap, 64-phase filters with apodization
+     - 128 slices by 8 depths of 6-tap, 64-phase filters with apodization
    * - summing network
      - ``cbf_sum*``
      - two masked 128-input adder trees per depth
@@ -238,8 +238,9 @@ Interpolation array (``cbf_interp_array``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Inputs are the delay generator's beat (``i_valid``, ``i_ctx``, ``i_base``,
-``i_ring``) and the coefficient table of both banks
-(``coef_table_t [1:0] i_coef``, 33 stored phases of 8 taps each). It drives the channel
+``i_ring``), the two kept coefficient sets (``coef_table_t [1:0] i_coef_set``, 33
+stored phases of 6 taps each) and the set each bank uses (``i_bank_set``). It
+registers the set of the beat's bank once, in the cycle the beat enters. It drives the channel
 buffers' read port (``o_rd_valid``, ``o_rd_block``) and takes ``i_rd_data``. For
 each beat it produces ``o_valid``, ``o_ctx``,
 ``contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_contrib`` and
@@ -248,15 +249,17 @@ the cycle after its last buffer read.
 
 Slice ``e`` in beat ``p`` serves column ``p`` when ``e - p`` lies in -32 to 31,
 column ``p + 64`` when ``e - p - 64`` does, and is idle otherwise. Its window starts
-at the block holding position ``(n_0 - 3 + pos_off) mod 512``, where ``n_0``
+at the block holding position ``(n_0 - 2 + pos_off) mod 512``, where ``n_0``
 is its depth-0 row. Idle slices output zero.
 
-The slice's pipeline takes 12 cycles (``INTERP_LATENCY``): the delay add, the
-column pick and window request, two cycles of buffer read, the taps and
+The slice's pipeline takes 13 cycles (``INTERP_LATENCY``): the delay base and the
+receive delays registered at the array's input, the delay add, the column pick and
+window request, two cycles of buffer read, the taps and
 coefficients picked and registered, two partial products per tap (the coefficient
-split at bit 6), a four-stage tap sum, and the weight in two halves. Each depth
+split at bit 6), a tap sum of three levels per half and one add where the halves
+meet, and the weight in two halves. Each depth
 decodes its phase into one-hot lines for the 33 stored sets, phase ``p`` and
-``64 - p`` on the same line, which all eight taps share, and reverses the picked
+``64 - p`` on the same line, which all six taps share, and reverses the picked
 taps' coefficients for phases above 32.
 
 Filter size
@@ -266,7 +269,9 @@ The requirements ask for 4 taps and 16 phases. That filter reached only 29.9 to
 33.4 dB image-wide against the required 40 dB, because in plane-wave images the
 per-channel errors of the filter and of the 1/16-sample delay do not average over
 the aperture (``doc/accuracy.rst``, How the errors add up). We therefore depart from
-it. The accuracy budget (``make accuracy``) measures, with every integer term:
+it, and take the smallest filter that meets 40 dB in every configuration of the
+accuracy results. The accuracy budget (``make accuracy``) measures, with every
+integer term:
 
 .. list-table::
    :header-rows: 1
@@ -281,12 +286,12 @@ it. The accuracy budget (``make accuracy``) measures, with every integer term:
      - 33.4
      -
      -
-   * - 6 x 64
+   * - 6 x 64 (shipped)
      - 40.4
      - 43.2
-     - not synthesized
-     -
-   * - 8 x 64 (shipped)
+     - 41,620
+     - +107.1
+   * - 8 x 64
      - 41.8
      - 44.3
      - 53,821
@@ -297,13 +302,14 @@ it. The accuracy budget (``make accuracy``) measures, with every integer term:
      - 50,720
      - +101.7
 
-The cells and slacks are one trial synthesis of one slice each at the slow corner
-(``make synth-unit UNIT=cbf_interp_slice``, the 6 x 128 variant on a scratch copy
-of the RTL that was never simulated). The coefficient selection takes 14,068 of the
-8 x 64 slice's cells and 18,192 of the 6 x 128 one's. We ship 8 x 64, which was
-built before these figures were in. They show 6 x 128 smaller and better by 0.5 to
-1.0 dB, and 6 x 64 passing with 0.4 dB to spare, so the choice is open (see the
-README's known issues).
+The cells and slacks come from one synthesis of one slice each at the slow corner
+(``make synth-unit UNIT=cbf_interp_slice SIZE=full``). The 8 x 64 figure is from the
+slice that shipped before this one, and the 6 x 128 figure from a scratch copy of
+the RTL that was never simulated. 6 x 64 is the smallest of the three by a fifth and
+meets 40 dB everywhere, so we ship it. Its margin is thin (0.4 dB, speckle at
+``k`` = 8 with one angle), and it is measured at F-number 1 and +-20 degrees only.
+Smaller filters (6 x 32, 4 x 64, 8 x 32) were ruled out by the budget's float
+designs alone, at 36.0 to 36.6 dB per channel.
 
 Summing network (``cbf_sum_net``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
