@@ -275,11 +275,14 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
      - pixels, image writes, credits, aborts and throughput under write backpressure
    * - ``regs``
      - both
-     - directed and random APB traffic, events and resets against a register model
+     - directed and random APB traffic, events and resets against a register model,
+       the reserved coefficient words, and the performance counters summing to
+       ``PERF_CYCLES`` when stopped
    * - ``sched``
      - both
      - the scheduler and acquisition ring with the testbench as descriptor engine,
-       capture, datapath and RF memory
+       capture, datapath and RF memory, exactly one performance cause in every
+       cycle, and a directed phase for each idle cause
    * - ``sum_net``
      - both
      - random contributions and column tags against a direct sum
@@ -329,6 +332,10 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
      - both
      - the time from an RF read error or an image write error to the aborted record
        and to the next ensemble's first band
+   * - ``top_image``
+     - full, under ``make accuracy-rtl`` only
+     - one accuracy scene through the block, its image written out for the ratio,
+       the widths and the bit-exact comparison with the NumPy and C++ models
    * - ``top_cpl_error``
      - small
      - an error response on a completion record write, the halt and the resumed record
