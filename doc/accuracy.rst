@@ -367,6 +367,14 @@ together 43.1 and 43.3 dB, and the integer rounding on top of them 65.7 and 59.4
 dB. Point targets show the rounding more, because most of their image is near zero
 and the output shift of 6 adds its rounding everywhere.
 
+The same scenes run through the full-size RTL with ``make accuracy-rtl``: the RF
+of each scene is fed to the block through the top-level harness (``top_image``),
+the image it writes to memory is read back, and its ratio and widths are computed
+against the reference as above. The six configurations the RTL run takes (point
+and speckle, eight angles and one at ``k`` = 4, eight angles at ``k`` = 8) gave the
+same images as the NumPy and C++ models bit for bit, so the same figures: 40.5 to
+43.2 dB, with widths within 0.25% of the reference.
+
 Choice of the filter
 --------------------
 
