@@ -709,6 +709,11 @@ shadowed: a write changes only the register and takes effect at the next
 0 and capture is disarmed. In the reduced build ``OFFSET`` has 16 entries and
 ``MASK`` one word.
 
+The reserved coefficient words read 0, ignore writes and give no ``PSLVERR``, so a
+table written for another coefficient map loads without any error and gives wrong
+images. ``ID`` [15:0] is the register map's version (0x0300 for six taps), and
+software must check it before it writes ``INTERP_COEF``.
+
 Cycle accounting
 ~~~~~~~~~~~~~~~~
 
