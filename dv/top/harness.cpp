@@ -1030,6 +1030,23 @@ void Harness::summary() {
 
 // Descriptor helpers
 
+void expect_arming_status(Harness& h, uint32_t bits, uint32_t epoch, const char* when) {
+  using namespace cbf::reg;
+  uint32_t status = h.read(kStatus, false);
+  if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != epoch) {
+    h.log().error("STATUS 0x%08x %s: expected ARMED/ARMING 0x%x in epoch %u", status, when, bits, epoch);
+  }
+}
+
+void perturbed_coefficients(const Setup& s, Rng& rng, int spread, int16_t (&table)[cbf::kCoefSets][cbf::kNumTaps]) {
+  for (int p = 0; p < cbf::kCoefSets; p++) {
+    for (int j = 0; j < cbf::kNumTaps; j++) {
+      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
+      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
+    }
+  }
+}
+
 Perf read_perf(Harness& h) {
   using namespace cbf::reg;
   return Perf{h.read(kPerfCycles, false), h.read(kPerfBusy, false), h.read(kPerfStarved, false),

@@ -298,6 +298,12 @@ struct Perf {
 };
 Perf read_perf(Harness& h);
 
+// Checks of the arming
+// STATUS.ARMED and ARMING as `bits`, and the epoch number
+void expect_arming_status(Harness& h, uint32_t bits, uint32_t epoch, const char* when);
+// The setup's table with every tap moved by up to spread codes
+void perturbed_coefficients(const Setup& s, Rng& rng, int spread, int16_t (&table)[cbf::kCoefSets][cbf::kNumTaps]);
+
 // Helpers for descriptors
 cbf::EnsembleParams default_params(int num_angles, uint64_t image_base);
 // Angles from first_degrees in equal steps, on the default grid cut to `rows`

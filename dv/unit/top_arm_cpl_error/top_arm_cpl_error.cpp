@@ -1,7 +1,6 @@
 // A failed record write of the older epoch's last ensemble while an arming waits for a set
 
 
-#include <algorithm>
 #include <cstring>
 
 #include "../../top/harness.h"
@@ -19,15 +18,6 @@ cbf::EnsembleParams pair_params(const top::Harness& h, int image, double first_d
   p.row_count = 192;
   p.out_shift = 3;
   return p;
-}
-
-void perturbed(const top::Setup& s, top::Rng& rng, int spread, Table& table) {
-  for (int p = 0; p < cbf::kCoefSets; p++) {
-    for (int j = 0; j < cbf::kNumTaps; j++) {
-      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
-      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
-    }
-  }
 }
 
 void expect_record(top::Harness& h, size_t index, uint32_t epoch, int status, bool failed) {
@@ -69,7 +59,7 @@ void top::test_main(Harness& h) {
   h.quiesce(2000);
 
   // Epoch 2: B
-  perturbed(s, h.rng(), 300, table);
+  top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
   h.queue(pair_params(h, 2, 7.0), false, 0xB0);
@@ -78,7 +68,7 @@ void top::test_main(Harness& h) {
   h.quiesce(2000);
 
   // Epoch 3 waits for epoch 1's set
-  perturbed(s, h.rng(), 500, table);
+  top::perturbed_coefficients(s, h.rng(), 500, table);
   h.write_coefficients(table);
   h.arm_begin(false);
   if (!h.model().arming_waits()) h.log().error("test: the model does not expect the third arming to wait");

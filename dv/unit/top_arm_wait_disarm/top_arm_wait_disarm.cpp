@@ -1,7 +1,6 @@
 // CTRL.DISARM while an arming waits for a coefficient set
 
 
-#include <algorithm>
 #include <cstring>
 
 #include "../../top/harness.h"
@@ -20,15 +19,6 @@ cbf::EnsembleParams held_params(const top::Harness& h, int angles, int image, do
   return p;
 }
 
-void perturbed(const top::Setup& s, top::Rng& rng, int spread, Table& table) {
-  for (int p = 0; p < cbf::kCoefSets; p++) {
-    for (int j = 0; j < cbf::kNumTaps; j++) {
-      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
-      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
-    }
-  }
-}
-
 void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq) {
   if (index >= h.records().size()) {
     h.log().error("test: record %zu missing", index);
@@ -40,14 +30,6 @@ void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first
     h.log().error("record %zu: epoch %u, first number %u, status %u%s; expected epoch %u, number %u, OK", index,
                   r.record.epoch, r.record.first_seq, r.record.status, r.image_checked ? "" : ", image not compared",
                   epoch, first_seq);
-  }
-}
-
-void expect_status(top::Harness& h, uint32_t bits, uint32_t epoch, const char* when) {
-  using namespace cbf::reg;
-  uint32_t status = h.read(kStatus, false);
-  if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != epoch) {
-    h.log().error("STATUS 0x%08x %s: expected ARMED/ARMING 0x%x in epoch %u", status, when, bits, epoch);
   }
 }
 
@@ -70,7 +52,7 @@ void top::test_main(Harness& h) {
   h.acquire(2, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
-  perturbed(s, h.rng(), 300, table);
+  top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
   h.queue(held_params(h, 1, 1, 13.0), false, 0x20);
@@ -79,18 +61,18 @@ void top::test_main(Harness& h) {
   h.quiesce(2000);
 
   // The third arming waits; the DISARM is held and frames during the wait are ignored
-  perturbed(s, h.rng(), 500, table);
+  top::perturbed_coefficients(s, h.rng(), 500, table);
   h.write_coefficients(table);
   h.arm_begin(false);
   if (!h.model().arming_waits()) h.log().error("test: the model does not expect the third arming to wait");
   h.wait_cycles(1000);
   h.write(kCtrl, kCtrlDisarm);
-  expect_status(h, kStatusArming, 2, "after a DISARM during the wait");
+  top::expect_arming_status(h, kStatusArming, 2, "after a DISARM during the wait");
   uint32_t captured = h.read(kCntCaptured);
   h.acquire(2, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
-  expect_status(h, kStatusArming, 2, "after starts during the wait");
+  top::expect_arming_status(h, kStatusArming, 2, "after starts during the wait");
   h.check_registers();
 
   // The engine drains epoch 1, epoch 3 is sent and ended. ARMED never shows without
@@ -136,7 +118,7 @@ void top::test_main(Harness& h) {
   if (h.read(kCntCaptured) != captured) h.log().error("an acquisition was captured in or after the empty epoch");
 
   // The next descriptor starts epoch 4 at number 0 with the table written now
-  perturbed(s, h.rng(), 200, table);
+  top::perturbed_coefficients(s, h.rng(), 200, table);
   h.write_coefficients(table);
   h.queue(held_params(h, 2, 2, -4.0), false, 0x40);
   h.arm();

@@ -1,7 +1,6 @@
 // A frame-domain reset cancels an arming that waits for a coefficient set
 
 
-#include <algorithm>
 #include <cstring>
 
 #include "../../top/harness.h"
@@ -20,15 +19,6 @@ cbf::EnsembleParams wait_params(const top::Harness& h, int angles, int image, do
   return p;
 }
 
-void perturbed(const top::Setup& s, top::Rng& rng, int spread, Table& table) {
-  for (int p = 0; p < cbf::kCoefSets; p++) {
-    for (int j = 0; j < cbf::kNumTaps; j++) {
-      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
-      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
-    }
-  }
-}
-
 void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq) {
   if (index >= h.records().size()) {
     h.log().error("test: record %zu missing", index);
@@ -40,14 +30,6 @@ void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first
     h.log().error("record %zu: epoch %u, first number %u, status %u%s; expected epoch %u, number %u, OK", index,
                   r.record.epoch, r.record.first_seq, r.record.status, r.image_checked ? "" : ", image not compared",
                   epoch, first_seq);
-  }
-}
-
-void expect_status(top::Harness& h, uint32_t bits, uint32_t epoch, const char* when) {
-  using namespace cbf::reg;
-  uint32_t status = h.read(kStatus, false);
-  if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != epoch) {
-    h.log().error("STATUS 0x%08x %s: expected ARMED/ARMING 0x%x in epoch %u", status, when, bits, epoch);
   }
 }
 
@@ -70,7 +52,7 @@ void top::test_main(Harness& h) {
   h.acquire(2, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
-  perturbed(s, h.rng(), 300, table);
+  top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
   h.queue(wait_params(h, 1, 1, -11.0), false, 0x20);
@@ -80,12 +62,12 @@ void top::test_main(Harness& h) {
 
   // The third arming waits, and the engine stays off, so it still waits when the core
   // side has taken the last row from before the reset
-  perturbed(s, h.rng(), 500, table);
+  top::perturbed_coefficients(s, h.rng(), 500, table);
   h.write_coefficients(table);
   h.arm_begin(false);
   if (!h.model().arming_waits()) h.log().error("test: the model does not expect the third arming to wait");
   h.wait_cycles(1500);
-  expect_status(h, kStatusArming, 2, "while the third arming waits");
+  top::expect_arming_status(h, kStatusArming, 2, "while the third arming waits");
   h.frame_reset(6);
   h.wait_frames();
 
@@ -99,7 +81,7 @@ void top::test_main(Harness& h) {
   }
   h.note("top_arm_wait_reset: STATUS.ARMING cleared " + std::to_string(h.cycle() - reset_done) +
          " cycles after the first access following the frame reset");
-  expect_status(h, 0, 2, "after the frame reset");
+  top::expect_arming_status(h, 0, 2, "after the frame reset");
   h.quiesce(2000);
   h.check_registers();
 
@@ -122,14 +104,14 @@ void top::test_main(Harness& h) {
   h.set_enable(true);
   h.wait_records(2);
   h.quiesce(4000);
-  expect_status(h, 0, 2, "once both sets were free");
+  top::expect_arming_status(h, 0, 2, "once both sets were free");
   h.check_registers();
   expect_record(h, 0, 1, 0);
   expect_record(h, 1, 2, 0);
 
   // Software arms again and the epoch takes the table written before the canceled ARM
   h.arm();
-  expect_status(h, kStatusArmed, 3, "after arming again");
+  top::expect_arming_status(h, kStatusArmed, 3, "after arming again");
   h.queue(wait_params(h, 2, 2, -5.0), false, 0x30);
   h.acquire(2, length, period, wave);
   h.wait_records(3);

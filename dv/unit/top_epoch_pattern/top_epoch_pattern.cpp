@@ -1,7 +1,6 @@
 // Four 8-angle descriptors across three armings, re-armed after 12 and then 8 starts
 
 
-#include <algorithm>
 #include <cstring>
 
 #include "../../top/harness.h"
@@ -22,15 +21,6 @@ cbf::EnsembleParams pattern_params(const top::Harness& h, int image, double firs
 
 // Every tap of the file's table moved by up to spread codes, so each epoch's pixels
 // show which table beamformed them
-void perturbed(const top::Setup& s, top::Rng& rng, int spread, Table& table) {
-  for (int p = 0; p < cbf::kCoefSets; p++) {
-    for (int j = 0; j < cbf::kNumTaps; j++) {
-      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
-      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
-    }
-  }
-}
-
 void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq, int status) {
   if (index >= h.records().size()) {
     h.log().error("test: record %zu missing", index);
@@ -44,14 +34,6 @@ void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first
                   index, r.record.epoch, r.record.first_seq, r.record.status,
                   r.image_checked ? ", image compared" : "", epoch, first_seq, status,
                   image ? ", image compared" : "");
-  }
-}
-
-void expect_status(top::Harness& h, uint32_t bits, uint32_t epoch, const char* when) {
-  using namespace cbf::reg;
-  uint32_t status = h.read(kStatus, false);
-  if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != epoch) {
-    h.log().error("STATUS 0x%08x %s: expected ARMED/ARMING 0x%x in epoch %u", status, when, bits, epoch);
   }
 }
 
@@ -82,29 +64,29 @@ void top::test_main(Harness& h) {
   h.quiesce(2000);
 
   // Epoch 2 takes the second set at once
-  perturbed(s, h.rng(), 300, table);
+  top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
-  expect_status(h, kStatusArmed, 2, "after the second ARM");
+  top::expect_arming_status(h, kStatusArmed, 2, "after the second ARM");
   h.acquire(8, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
   if (!h.records().empty()) h.log().error("a record came out with the engine disabled");
 
   // Third arming waits for epoch 1's set
-  perturbed(s, h.rng(), 500, table);
+  top::perturbed_coefficients(s, h.rng(), 500, table);
   h.write_coefficients(table);
   h.arm_begin(false);
   if (!h.model().arming_waits()) h.log().error("test: the model does not expect the third arming to wait");
   h.wait_cycles(2000);
-  expect_status(h, kStatusArming, 2, "while the third arming waits");
+  top::expect_arming_status(h, kStatusArming, 2, "while the third arming waits");
   h.check_registers();
 
   // The set frees once A and B have ended, and D then starts epoch 3
   h.set_enable(true);
   h.wait_records(2);
   h.arm_finish();
-  expect_status(h, kStatusArmed, 3, "after the third arming");
+  top::expect_arming_status(h, kStatusArmed, 3, "after the third arming");
   h.acquire(8, length, period, wave);
   h.wait_records(4);
   h.quiesce(2000);
@@ -119,7 +101,7 @@ void top::test_main(Harness& h) {
   const int later_length = 600;
   const int later_period = 640;
   h.backpressure(2);
-  perturbed(s, h.rng(), 200, table);
+  top::perturbed_coefficients(s, h.rng(), 200, table);
   h.write_coefficients(table);
   h.write(kAcqLength, uint32_t(later_length));
   h.arm();
@@ -131,7 +113,7 @@ void top::test_main(Harness& h) {
   h.wait_frames();
 
   // Second and third armings
-  perturbed(s, h.rng(), 400, table);
+  top::perturbed_coefficients(s, h.rng(), 400, table);
   h.write_coefficients(table);
   h.arm_begin(true);
   bool waited_second = h.model().arming_waits();
@@ -140,7 +122,7 @@ void top::test_main(Harness& h) {
   h.acquire(8, later_length, later_period, wave);
   h.wait_frames();
 
-  perturbed(s, h.rng(), 600, table);
+  top::perturbed_coefficients(s, h.rng(), 600, table);
   h.write_coefficients(table);
   h.arm_begin(true);
   bool waited_third = h.model().arming_waits();

@@ -1,7 +1,6 @@
 // Three armings in a row while the first epoch's ensembles still wait, each epoch with
 // its own interpolation table, then a waiting arming while the engine runs
 
-#include <algorithm>
 #include <cstring>
 
 #include "../../top/harness.h"
@@ -19,16 +18,6 @@ cbf::EnsembleParams params(const top::Harness& h, int angles, int index, double 
   p.row_count = rows;
   p.out_shift = 3;
   return p;
-}
-
-// The file's table with every tap moved by up to spread codes
-void perturbed(const top::Setup& s, top::Rng& rng, int spread, Table& table) {
-  for (int p = 0; p < cbf::kCoefSets; p++) {
-    for (int j = 0; j < cbf::kNumTaps; j++) {
-      int64_t v = s.coef[p][j] + rng.range(-spread, spread);
-      table[p][j] = int16_t(std::clamp<int64_t>(v, -2048, 2047));
-    }
-  }
 }
 
 void full_range(top::Rng& rng, Table& table) {
@@ -71,7 +60,7 @@ void top::test_main(Harness& h) {
   if (!h.records().empty()) h.log().error("a record came out with the engine disabled");
 
   // Epoch 2 takes the second set at once
-  perturbed(s, h.rng(), 300, table);
+  top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
   h.queue(params(h, 2, 2, 15.0), false, 0x200);
@@ -137,7 +126,7 @@ void top::test_main(Harness& h) {
   h.wait_frames();
 
   // Epoch 4 takes the set that epoch 2 has freed
-  perturbed(s, h.rng(), 600, table);
+  top::perturbed_coefficients(s, h.rng(), 600, table);
   h.write_coefficients(table);
   h.arm();
   h.queue(params(h, 1, 6, 4.0), false, 0x400);
@@ -145,7 +134,7 @@ void top::test_main(Harness& h) {
   h.wait_frames();
 
   // Epoch 5 waits for epoch 3 with the engine running
-  perturbed(s, h.rng(), 150, table);
+  top::perturbed_coefficients(s, h.rng(), 150, table);
   h.write_coefficients(table);
   h.arm_begin(true);
   bool waited = h.model().arming_waits();
