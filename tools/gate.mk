@@ -7,6 +7,7 @@ POPPY ?= poppy
 EQCHECK ?= eqcheck
 GATE_DIR = $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/synth/small/cbf_top.v
+GATE_STAGES ?= $(BUILD)/synth/small/stages
 GATE_FILES := dv/gate/gate_small.f
 GATE_TEST ?= top_single
 GATE_SEED ?= 1
@@ -63,13 +64,15 @@ gate-xreset:
 # eqcheck refuses inputs in its working folder and paths through links, so the
 # reference and a copy of the netlist go one folder below it. The reference holds x
 # where no arm of a unique case matches (its findings list them), so an x of the
-# reference may take any value. Both clocks are listed, and with two clocks the pulse
+# reference may take any value. The synthesis run's stages guide the pairing of
+# registers. Both clocks are listed, and with two clocks the pulse
 # rule is off, which leaves glitches and crossings to the timing checks.
 GATE_EQ_JOB = $(GATE_DIR)/eq/job.yaml
 gate-eq:
-	$(call gate_inputs,$(GATE_LIBS))
+	$(call gate_inputs,$(GATE_LIBS) $(GATE_STAGES)/ladder.txt)
 	@rm -rf $(GATE_DIR)/eq && mkdir -p $(GATE_DIR)/eq/in
 	@cp $(GATE_NETLIST) $(GATE_DIR)/eq/in/net.v
+	@cp -r $(GATE_STAGES) $(GATE_DIR)/eq/in/stages
 	@echo "gate-eq: reference from $(RTL_SMALL)"
 	@$(GATESYN) ref --top cbf_top $(addprefix --lib ,$(GATE_LIBS)) --empty-blackboxes \
 	  -o $(GATE_DIR)/eq/in/ref.v --findings $(GATE_DIR)/eq/in/ref.findings \
@@ -87,6 +90,7 @@ gate-eq:
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk', 'i_frame_clk']"; \
 	  echo "control_rule: off"; \
+	  echo "hints: ['in/stages']"; \
 	  echo "budget_wall_s: $(GATE_EQ_WALL)"; \
 	  echo "threads: $(GATE_EQ_THREADS)"; \
 	  echo "report_json: 'report.json'"; \

@@ -16,11 +16,12 @@ PNR_SDC   := syn/cbf.sdc
 PNR_CHECK := syn/pnr/check.py
 PNR_PLATFORM_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 
-# The whole block is about 760,000 cells at the reduced size, so it is laid out unit
-# by unit: the control units, then the datapath units that fit in about an hour.
-PNR_UNITS ?= cbf_window_ctrl cbf_acq_ring cbf_regs cbf_capture cbf_capture_writer cbf_sched \
-	cbf_desc cbf_axi_img cbf_out cbf_delay_gen cbf_compound cbf_sum_net cbf_interp_slice \
-	cbf_interp_array cbf_chbuf
+# The reduced block is some 800,000 cells, far more than the flow takes, so it is
+# laid out unit by unit. The two AXI units inside the capture writer and the
+# scheduler are laid out on their own as well.
+PNR_UNITS ?= cbf_window_ctrl cbf_acq_ring cbf_regs cbf_capture cbf_capture_writer cbf_axi_rf_wr \
+	cbf_axi_rf_rd cbf_sched cbf_desc cbf_axi_img cbf_out cbf_delay_gen cbf_chbuf cbf_interp_slice \
+	cbf_interp_array cbf_sum_net cbf_compound
 
 # The channel buffers are about 450,000 cells of flops at the reduced size, more than
 # the flow takes, so two of their 16 channels are laid out. Parameters given here

@@ -34,7 +34,7 @@ SYNTH_LEFS = $(SYNTH_PLATFORM)/lef/asap7_tech_1x_201209.lef \
 	$(SYNTH_PLATFORM)/lef/asap7sc7p5t_28_$(SYNTH_VT_LEF_$(patsubst %VT,%,$(SYNTH_VT)))_1x_220121a.lef \
 	$(foreach macro,$(SYNTH_MACROS),$(SYNTH_PLATFORM)/lef/$(macro).lef)
 
-# One run: top, file list, output folder
+# One run: top, file list, output folder, and a folder for the stages or nothing
 define synth_run
 	@mkdir -p $(3)
 	@rm -f $(3)/hold.rpt $(3)/hold.rpt.paths $(3)/summary.txt $(3)/worst.*.rpt $(3)/failing.*.rpt $(3)/endpoints.*.rpt
@@ -42,14 +42,15 @@ define synth_run
 	  test -f $$f || { echo "synth: missing $$f"; exit 1; }; done
 	@echo "synth $(1) from $(2) into $(3)"
 	@set -o pipefail; $(GATESYN) tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(3) $(SYNTH_THREADS) \
-	  "$(SYNTH_LIBS)" "$(SYNTH_LEFS)" "$(SYNTH_DONT_USE)" "" $(SYNTH_MARGIN) > $(3)/synth.log 2>&1 \
+	  "$(SYNTH_LIBS)" "$(SYNTH_LEFS)" "$(SYNTH_DONT_USE)" "" $(SYNTH_MARGIN) "$(4)" > $(3)/synth.log 2>&1 \
 	  || { tail -30 $(3)/synth.log; echo "synth: gatesyn failed (log $(3)/synth.log)"; exit 1; }
 	$(PYTHON) tools/synth_report.py $(3) --top $(1)
 endef
 
 .PHONY: synth synth-unit synth-summary
+# The reduced block keeps its stages for make gate-eq
 synth:
-	$(call synth_run,cbf_top,$(SYNTH_LIST),$(BUILD)/synth/$(SYNTH_SIZE))
+	$(call synth_run,cbf_top,$(SYNTH_LIST),$(BUILD)/synth/$(SYNTH_SIZE),$(if $(filter small,$(SYNTH_SIZE)),$(BUILD)/synth/small/stages))
 
 # A unit as top, with the sizes of the build
 synth-unit:

@@ -1,10 +1,11 @@
 # Synthesis of one top against the block constraints, with its reports
 #
-# Words: top file_list sdc out_dir threads libs lefs dont_use defines margin
-# Lists are Tcl lists; the Liberty files are read in the order given, so the
+# Words: top file_list sdc out_dir threads libs lefs dont_use defines margin stages
+# stages, if not empty, is a folder for the design at inner stages, which guides
+# the equivalence checker and does not change the netlist. Lists are Tcl lists; the Liberty files are read in the order given, so the
 # standard cells come first (they set the units) and the macros last.
 
-lassign $argv top file_list sdc out_dir threads libs lefs dont_use defines margin
+lassign $argv top file_list sdc out_dir threads libs lefs dont_use defines margin stages
 
 # File lists
 # Only the forms our lists use are read: comments, -f/-F, +define+ and source files.
@@ -78,7 +79,12 @@ if {$margin ne "" && $margin > 0} {
 set_memory_limit 131072
 
 read_sdc $sdc
-synthesize
+if {$stages ne ""} {
+  file delete -force $stages
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # Reports
 file mkdir $out_dir
