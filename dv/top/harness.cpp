@@ -1028,13 +1028,30 @@ void Harness::summary() {
   std::fflush(stdout);
 }
 
-// Descriptor helpers
+// Checks and descriptor helpers
 
-void expect_arming_status(Harness& h, uint32_t bits, uint32_t epoch, const char* when) {
+void expect_arming_status(Harness& h, uint32_t bits, uint32_t epoch, const char* when, bool check) {
   using namespace cbf::reg;
-  uint32_t status = h.read(kStatus, false);
+  uint32_t status = h.read(kStatus, check);
   if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != epoch) {
     h.log().error("STATUS 0x%08x %s: expected ARMED/ARMING 0x%x in epoch %u", status, when, bits, epoch);
+  }
+}
+
+void expect_record(Harness& h, size_t index, uint32_t epoch, uint32_t first_seq, int status, bool write_failed) {
+  if (index >= h.records().size()) {
+    h.log().error("test: record %zu missing", index);
+    return;
+  }
+  const RecordSeen& seen = h.records()[index];
+  const cbf::Record& r = seen.record;
+  bool image = status == cbf::kStatusOk;
+  if (r.epoch != epoch || r.first_seq != first_seq || r.status != status || seen.write_failed != write_failed ||
+      seen.image_checked != image) {
+    h.log().error("record %zu: epoch %u, first number %u, status %u%s%s; expected epoch %u, number %u, status %d%s%s",
+                  index, r.epoch, r.first_seq, r.status, seen.write_failed ? ", write failed" : "",
+                  seen.image_checked ? ", image compared" : "", epoch, first_seq, status,
+                  write_failed ? ", write failed" : "", image ? ", image compared" : "");
   }
 }
 
@@ -1072,12 +1089,19 @@ cbf::EnsembleParams default_params(int num_angles, uint64_t image_base) {
   return p;
 }
 
-cbf::EnsembleParams fan_params(uint64_t image_base, int num_angles, int rows, double first_degrees,
-                               double step_degrees) {
-  cbf::EnsembleParams p = default_params(num_angles, image_base);
-  for (int a = 0; a < num_angles; a++) set_angle(p, a, first_degrees + step_degrees * a);
+cbf::EnsembleParams angle_params(uint64_t image_base, const std::vector<double>& degrees, int rows, int out_shift) {
+  cbf::EnsembleParams p = default_params(int(degrees.size()), image_base);
+  for (size_t a = 0; a < degrees.size(); a++) set_angle(p, int(a), degrees[a]);
   p.row_count = rows;
+  p.out_shift = out_shift;
   return p;
+}
+
+cbf::EnsembleParams fan_params(uint64_t image_base, int num_angles, int rows, double first_degrees,
+                               double step_degrees, int out_shift) {
+  std::vector<double> degrees;
+  for (int a = 0; a < num_angles; a++) degrees.push_back(first_degrees + step_degrees * a);
+  return angle_params(image_base, degrees, rows, out_shift);
 }
 
 cbf::EnsembleParams eight_angle_params(uint64_t image_base, int rows) {

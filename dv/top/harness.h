@@ -298,17 +298,25 @@ struct Perf {
 };
 Perf read_perf(Harness& h);
 
-// Checks of the arming
-// STATUS.ARMED and ARMING as `bits`, and the epoch number
-void expect_arming_status(Harness& h, uint32_t bits, uint32_t epoch, const char* when);
+// Checks of the arming and the records
+// STATUS.ARMED and ARMING as `bits`, and the epoch number. With check set, the STATUS
+// read is compared with the model as well.
+void expect_arming_status(Harness& h, uint32_t bits, uint32_t epoch, const char* when, bool check = false);
+// Record `index` in its epoch at first sequence number first_seq, with its status and
+// write outcome, and its image compared exactly when the status is OK
+void expect_record(Harness& h, size_t index, uint32_t epoch, uint32_t first_seq, int status = cbf::kStatusOk,
+                   bool write_failed = false);
 // The setup's table with every tap moved by up to spread codes
 void perturbed_coefficients(const Setup& s, Rng& rng, int spread, int16_t (&table)[cbf::kCoefSets][cbf::kNumTaps]);
 
 // Helpers for descriptors
 cbf::EnsembleParams default_params(int num_angles, uint64_t image_base);
+// The listed angles, on the default grid cut to `rows`
+cbf::EnsembleParams angle_params(uint64_t image_base, const std::vector<double>& degrees, int rows,
+                                 int out_shift = 2);
 // Angles from first_degrees in equal steps, on the default grid cut to `rows`
 cbf::EnsembleParams fan_params(uint64_t image_base, int num_angles, int rows, double first_degrees,
-                               double step_degrees);
+                               double step_degrees, int out_shift = 2);
 // The eight angles of the streamed use cases at K = 4 and F-number 1
 cbf::EnsembleParams eight_angle_params(uint64_t image_base, int rows);
 void set_angle(cbf::EnsembleParams& p, int angle, double degrees);

@@ -10,14 +10,12 @@ namespace {
 
 constexpr uint64_t kBound = 4096;
 
-int image_index = 0;
-
+// K = 4 and F-number 1, unlike the harness default
 cbf::EnsembleParams params(top::Harness& h, int angles, int rows) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image_index++ % 12));
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, (a % 2 ? 1.0 : -1.0) * (4.0 + 5.0 * a));
+  const double degrees[4] = {-4.0, 9.0, -14.0, 19.0};
+  cbf::EnsembleParams p = top::angle_params(h.next_image(), std::vector<double>(degrees, degrees + angles), rows);
   p.k = 4 << 12;
   p.fnum = 16;
-  p.row_count = rows;
   return p;
 }
 

@@ -11,29 +11,6 @@ namespace {
 
 using Table = int16_t[cbf::kCoefSets][cbf::kNumTaps];
 
-cbf::EnsembleParams pair_params(const top::Harness& h, int image, double first_degrees) {
-  cbf::EnsembleParams p = top::default_params(2, h.image_address(image));
-  top::set_angle(p, 0, first_degrees);
-  top::set_angle(p, 1, -first_degrees / 2);
-  p.row_count = 192;
-  p.out_shift = 3;
-  return p;
-}
-
-void expect_record(top::Harness& h, size_t index, uint32_t epoch, int status, bool failed) {
-  if (index >= h.records().size()) {
-    h.log().error("test: record %zu missing", index);
-    return;
-  }
-  const top::RecordSeen& r = h.records()[index];
-  if (r.record.epoch != epoch || r.record.status != status || r.write_failed != failed ||
-      r.image_checked != (status == cbf::kStatusOk)) {
-    h.log().error("record %zu: epoch %u, status %u%s%s; expected epoch %u, status %d%s", index, r.record.epoch,
-                  r.record.status, r.write_failed ? ", write failed" : "",
-                  r.image_checked ? ", image compared" : "", epoch, status, failed ? ", write failed" : "");
-  }
-}
-
 }  // namespace
 
 void top::test_main(Harness& h) {
@@ -52,8 +29,8 @@ void top::test_main(Harness& h) {
 
   // Epoch 1: A and A2, captured with the engine off
   h.arm(false);
-  h.queue(pair_params(h, 0, -9.0), false, 0xA0);
-  h.queue(pair_params(h, 1, 12.0), false, 0xA2);
+  h.queue(angle_params(h.image_address(0), {-9.0, 4.5}, 192, 3), false, 0xA0);
+  h.queue(angle_params(h.image_address(1), {12.0, -6.0}, 192, 3), false, 0xA2);
   h.acquire(4, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
@@ -62,7 +39,7 @@ void top::test_main(Harness& h) {
   top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
-  h.queue(pair_params(h, 2, 7.0), false, 0xB0);
+  h.queue(angle_params(h.image_address(2), {7.0, -3.5}, 192, 3), false, 0xB0);
   h.acquire(2, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
@@ -73,10 +50,7 @@ void top::test_main(Harness& h) {
   h.arm_begin(false);
   if (!h.model().arming_waits()) h.log().error("test: the model does not expect the third arming to wait");
   h.wait_cycles(1000);
-  uint32_t status = h.read(kStatus);
-  if ((status & (kStatusArmed | kStatusArming)) != kStatusArming || ((status >> 8) & 0xFF) != 2) {
-    h.log().error("STATUS 0x%08x while the third arming waits: expected ARMING alone in epoch 2", status);
-  }
+  expect_arming_status(h, kStatusArming, 2, "while the third arming waits", true);
 
   // A2's record is the second, at entry 1
   const uint32_t failed_entry = 1;
@@ -117,7 +91,7 @@ void top::test_main(Harness& h) {
   h.arm_finish();
   h.note("top_arm_cpl_error: the third arming completed " + std::to_string(h.cycle() - failed_at) +
          " cycles after the failed record's write response");
-  status = h.read(kStatus);
+  uint32_t status = h.read(kStatus);
   if ((status & kStatusHalted) == 0 || ((status >> 3) & 7) != cbf::kHaltReadError ||
       ((status >> 8) & 0xFF) != 3) {
     h.log().error("STATUS 0x%08x after the arming: expected halted with HALT_CAUSE 2 in epoch 3", status);
@@ -127,7 +101,7 @@ void top::test_main(Harness& h) {
   if ((h.read(kIrqStatus) & kIrqHalt) == 0) h.log().error("IRQ_STATUS.HALT clear after the record write error");
 
   // Capture runs on while halted; C's angles land in epoch 3 and nothing starts
-  h.queue(pair_params(h, 3, -14.0), false, 0xC0);
+  h.queue(angle_params(h.image_address(3), {-14.0, 7.0}, 192, 3), false, 0xC0);
   h.acquire(2, length, period, wave);
   h.wait_frames();
   h.quiesce(4000);
@@ -150,10 +124,10 @@ void top::test_main(Harness& h) {
   h.write(kCtrl, kCtrlEnable | kCtrlResume);
   h.wait_records(4);
   h.quiesce(2000);
-  expect_record(h, 0, 1, cbf::kStatusOk, false);
-  expect_record(h, 1, 1, cbf::kStatusOk, true);
-  expect_record(h, 2, 2, cbf::kStatusOk, false);
-  expect_record(h, 3, 3, cbf::kStatusOk, false);
+  expect_record(h, 0, 1, 0);
+  expect_record(h, 1, 1, 2, cbf::kStatusOk, true);
+  expect_record(h, 2, 2, 0);
+  expect_record(h, 3, 3, 0);
   if (h.img().error_hits() != 1) h.log().error("test: %d error responses given, expected 1", h.img().error_hits());
   h.watch(nullptr);
 }

@@ -1,8 +1,5 @@
 // A frame-domain reset cancels an arming that waits for a coefficient set
 
-
-#include <cstring>
-
 #include "../../top/harness.h"
 
 namespace top { inline namespace top_arm_wait_reset { void test_main(Harness& h); } }
@@ -10,28 +7,6 @@ namespace top { inline namespace top_arm_wait_reset { void test_main(Harness& h)
 namespace {
 
 using Table = int16_t[cbf::kCoefSets][cbf::kNumTaps];
-
-cbf::EnsembleParams wait_params(const top::Harness& h, int angles, int image, double first_degrees) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image));
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, first_degrees - 7.0 * a);
-  p.row_count = 128;
-  p.out_shift = 3;
-  return p;
-}
-
-void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq) {
-  if (index >= h.records().size()) {
-    h.log().error("test: record %zu missing", index);
-    return;
-  }
-  const top::RecordSeen& r = h.records()[index];
-  if (r.record.epoch != epoch || r.record.first_seq != first_seq || r.record.status != cbf::kStatusOk ||
-      !r.image_checked) {
-    h.log().error("record %zu: epoch %u, first number %u, status %u%s; expected epoch %u, number %u, OK", index,
-                  r.record.epoch, r.record.first_seq, r.record.status, r.image_checked ? "" : ", image not compared",
-                  epoch, first_seq);
-  }
-}
 
 }  // namespace
 
@@ -48,14 +23,14 @@ void top::test_main(Harness& h) {
 
   // Epochs 1 and 2 hold both sets with the engine off
   h.arm(false);
-  h.queue(wait_params(h, 2, 0, 8.0), false, 0x10);
+  h.queue(fan_params(h.image_address(0), 2, 128, 8.0, -7.0, 3), false, 0x10);
   h.acquire(2, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
   top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
-  h.queue(wait_params(h, 1, 1, -11.0), false, 0x20);
+  h.queue(fan_params(h.image_address(1), 1, 128, -11.0, -7.0, 3), false, 0x20);
   h.acquire(1, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
@@ -112,7 +87,7 @@ void top::test_main(Harness& h) {
   // Software arms again and the epoch takes the table written before the canceled ARM
   h.arm();
   top::expect_arming_status(h, kStatusArmed, 3, "after arming again");
-  h.queue(wait_params(h, 2, 2, -5.0), false, 0x30);
+  h.queue(fan_params(h.image_address(2), 2, 128, -5.0, -7.0, 3), false, 0x30);
   h.acquire(2, length, period, wave);
   h.wait_records(3);
   expect_record(h, 2, 3, 0);

@@ -6,19 +6,6 @@
 
 namespace top { inline namespace top_cpl_error { void test_main(Harness& h); } }
 
-namespace {
-
-int image_index = 0;
-
-cbf::EnsembleParams params(top::Harness& h, int angles) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image_index++ % 12));
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, -6.0 + 12.0 * a);
-  p.row_count = 256;
-  return p;
-}
-
-}  // namespace
-
 void top::test_main(Harness& h) {
   using namespace cbf::reg;
   const int length = 300;
@@ -30,7 +17,7 @@ void top::test_main(Harness& h) {
   Waveform wave;
 
   // Ensemble 0 is written normally
-  h.queue(params(h, 2), true, 10);
+  h.queue(fan_params(h.next_image(), 2, 256, -6.0, 12.0), true, 10);
   h.acquire(2, length, 400, wave);
   h.wait_records(1);
   h.quiesce(2000);
@@ -46,7 +33,7 @@ void top::test_main(Harness& h) {
   rule.high = entry + 64;
   h.img().add_error(rule);
   h.model().inject_record_write_error(1);
-  h.queue(params(h, 2), true, 11);
+  h.queue(fan_params(h.next_image(), 2, 256, -6.0, 12.0), true, 11);
   h.acquire(2, length, 400, wave);
   h.wait_records(2);
   if (!h.records()[1].write_failed) h.log().error("test: the record of ensemble 1 was not answered with an error");
@@ -71,7 +58,7 @@ void top::test_main(Harness& h) {
   if (h.img().error_hits() != 1) h.log().error("test: %d error responses given, expected 1", h.img().error_hits());
 
   // Halted: a new descriptor and its acquisitions wait for RESUME
-  h.queue(params(h, 2), false, 12);
+  h.queue(fan_params(h.next_image(), 2, 256, -6.0, 12.0), false, 12);
   h.acquire(2, length, 400, wave);
   h.wait_frames();
   h.quiesce(4000);

@@ -14,15 +14,6 @@ constexpr int kEnsembles = 6;
 constexpr int kAngles = 2;
 constexpr uint32_t kFailed = 1;
 
-cbf::EnsembleParams queue_params(const top::Harness& h, int index) {
-  cbf::EnsembleParams p = top::default_params(kAngles, h.image_address(index));
-  top::set_angle(p, 0, -12.0 + 5.0 * index);
-  top::set_angle(p, 1, 10.0 - 3.0 * index);
-  p.row_count = 256;
-  p.out_shift = 3;
-  return p;
-}
-
 // Descriptor read, first RF read and image writes of each ensemble, by cycle
 struct Activity {
   std::map<int, uint64_t> descriptor;
@@ -51,7 +42,9 @@ void top::test_main(Harness& h) {
   h.arm(false);
   Waveform wave;
 
-  for (int i = 0; i < kEnsembles; i++) h.queue(queue_params(h, i), false, 0x700 + uint32_t(i));
+  for (int i = 0; i < kEnsembles; i++) {
+    h.queue(angle_params(h.image_address(i), {-12.0 + 5.0 * i, 10.0 - 3.0 * i}, 256, 3), false, 0x700 + uint32_t(i));
+  }
   h.acquire(kEnsembles * kAngles, length, 400, wave);
   h.wait_frames();
   h.quiesce(2000);

@@ -11,18 +11,6 @@ cbf::EnsembleParams params(top::Harness& h, int angles) {
   return top::fan_params(h.next_image(), angles, 256, 12.0, -8.0);
 }
 
-void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq, int status) {
-  if (index >= h.records().size()) {
-    h.log().error("test: record %zu missing", index);
-    return;
-  }
-  const cbf::Record& r = h.records()[index].record;
-  if (r.epoch != epoch || r.first_seq != first_seq || r.status != status) {
-    h.log().error("test: record %zu has epoch %u, first number %u, status %u; the test meant %u, %u, %d", index,
-                  r.epoch, r.first_seq, r.status, epoch, first_seq, status);
-  }
-}
-
 }  // namespace
 
 void top::test_main(Harness& h) {

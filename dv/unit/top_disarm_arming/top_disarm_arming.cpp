@@ -6,17 +6,6 @@
 
 namespace top { inline namespace top_disarm_arming { void test_main(Harness& h); } }
 
-namespace {
-
-cbf::EnsembleParams params(top::Harness& h, int angles, int image) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(image));
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, 5.0 - 10.0 * a);
-  p.row_count = 128;
-  return p;
-}
-
-}  // namespace
-
 void top::test_main(Harness& h) {
   using namespace cbf::reg;
   const int length = 200;
@@ -27,7 +16,7 @@ void top::test_main(Harness& h) {
   h.arm();
   Waveform wave;
 
-  h.queue(params(h, 1, 0), false, 0);
+  h.queue(fan_params(h.image_address(0), 1, 128, 5.0, -10.0), false, 0);
   h.acquire(1, length, 300, wave);
   h.wait_records(1);
   h.wait_frames();
@@ -59,15 +48,11 @@ void top::test_main(Harness& h) {
   h.read(kCntIgnoredFrames);
   h.check_registers();
 
-  h.queue(params(h, 2, 1), false, 1);
+  h.queue(fan_params(h.image_address(1), 2, 128, 5.0, -10.0), false, 1);
   h.arm();
   h.acquire(2, length, 300, wave);
   h.wait_records(2);
-  const cbf::Record& r = h.records()[1].record;
-  if (r.epoch != 3 || r.first_seq != 0 || r.status != cbf::kStatusOk) {
-    h.log().error("record 1: epoch %u, first number %u, status %u; expected epoch 3, number 0, OK", r.epoch,
-                  r.first_seq, r.status);
-  }
+  expect_record(h, 1, 3, 0);
 }
 
 static const top::TestRegistration registration("top_disarm_arming", top::test_main);

@@ -1,8 +1,5 @@
 // Four 8-angle descriptors across three armings, re-armed after 12 and then 8 starts
 
-
-#include <cstring>
-
 #include "../../top/harness.h"
 
 namespace top { inline namespace top_epoch_pattern { void test_main(Harness& h); } }
@@ -11,30 +8,11 @@ namespace {
 
 using Table = int16_t[cbf::kCoefSets][cbf::kNumTaps];
 
-cbf::EnsembleParams pattern_params(const top::Harness& h, int image, double first_degrees, int rows = 128) {
-  cbf::EnsembleParams p = top::default_params(8, h.image_address(image));
-  for (int a = 0; a < 8; a++) top::set_angle(p, a, first_degrees + (a % 2 ? 1.0 : -1.0) * 2.0 * a);
-  p.row_count = rows;
-  p.out_shift = 4;
-  return p;
-}
-
-// Every tap of the file's table moved by up to spread codes, so each epoch's pixels
-// show which table beamformed them
-void expect_record(top::Harness& h, size_t index, uint32_t epoch, uint32_t first_seq, int status) {
-  if (index >= h.records().size()) {
-    h.log().error("test: record %zu missing", index);
-    return;
-  }
-  const top::RecordSeen& r = h.records()[index];
-  bool image = status == cbf::kStatusOk;
-  if (r.record.epoch != epoch || r.record.first_seq != first_seq || r.record.status != status ||
-      r.image_checked != image || r.write_failed) {
-    h.log().error("record %zu: epoch %u, first number %u, status %u%s; expected epoch %u, number %u, status %d%s",
-                  index, r.record.epoch, r.record.first_seq, r.record.status,
-                  r.image_checked ? ", image compared" : "", epoch, first_seq, status,
-                  image ? ", image compared" : "");
-  }
+// Eight angles about first_degrees, alternating sides and spreading out
+std::vector<double> alternating(double first_degrees) {
+  std::vector<double> degrees;
+  for (int a = 0; a < 8; a++) degrees.push_back(first_degrees + (a % 2 ? 1.0 : -1.0) * 2.0 * a);
+  return degrees;
 }
 
 }  // namespace
@@ -55,10 +33,10 @@ void top::test_main(Harness& h) {
   // Engine held off: A and B wait in epoch 1 and C in epoch 2 when the third ARM comes,
   // so that arming waits. B is cut at T = 12 and D starts epoch 3.
   h.arm(false);
-  h.queue(pattern_params(h, 0, -8.0), false, 0xA);
-  h.queue(pattern_params(h, 1, 6.0), false, 0xB);
-  h.queue(pattern_params(h, 2, -3.0), false, 0xC);
-  h.queue(pattern_params(h, 3, 9.0), false, 0xD);
+  h.queue(angle_params(h.image_address(0), alternating(-8.0), 128, 4), false, 0xA);
+  h.queue(angle_params(h.image_address(1), alternating(6.0), 128, 4), false, 0xB);
+  h.queue(angle_params(h.image_address(2), alternating(-3.0), 128, 4), false, 0xC);
+  h.queue(angle_params(h.image_address(3), alternating(9.0), 128, 4), false, 0xD);
   h.acquire(12, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
@@ -105,10 +83,10 @@ void top::test_main(Harness& h) {
   h.write_coefficients(table);
   h.write(kAcqLength, uint32_t(later_length));
   h.arm();
-  h.queue(pattern_params(h, 4, 7.0, 1024), false, 0xE);
-  h.queue(pattern_params(h, 5, -5.0), false, 0xF);
-  h.queue(pattern_params(h, 6, 4.0, 512), false, 0x10);
-  h.queue(pattern_params(h, 7, -9.0, 512), false, 0x11);
+  h.queue(angle_params(h.image_address(4), alternating(7.0), 1024, 4), false, 0xE);
+  h.queue(angle_params(h.image_address(5), alternating(-5.0), 128, 4), false, 0xF);
+  h.queue(angle_params(h.image_address(6), alternating(4.0), 512, 4), false, 0x10);
+  h.queue(angle_params(h.image_address(7), alternating(-9.0), 512, 4), false, 0x11);
   h.acquire(12, later_length, later_period, wave);
   h.wait_frames();
 

@@ -11,26 +11,9 @@ namespace {
 
 using Table = int16_t[cbf::kCoefSets][cbf::kNumTaps];
 
-cbf::EnsembleParams params(const top::Harness& h, int angles, int index, double first_degrees, int rows = 128) {
-  cbf::EnsembleParams p = top::default_params(angles, h.image_address(index));
-  const double steps[4] = {0.0, -6.0, 6.0, -12.0};
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, first_degrees + steps[a % 4]);
-  p.row_count = rows;
-  p.out_shift = 3;
-  return p;
-}
-
 void full_range(top::Rng& rng, Table& table) {
   for (auto& phase : table) {
     for (auto& tap : phase) tap = int16_t(rng.range(-2048, 2047));
-  }
-}
-
-void expect_arming_alone(top::Harness& h, uint32_t epoch, const char* when) {
-  using namespace cbf::reg;
-  uint32_t status = h.read(kStatus);
-  if ((status & (kStatusArmed | kStatusArming)) != kStatusArming || ((status >> 8) & 0xFF) != epoch) {
-    h.log().error("STATUS 0x%08x %s: expected ARMING alone in epoch %u", status, when, epoch);
   }
 }
 
@@ -52,8 +35,8 @@ void top::test_main(Harness& h) {
 
   // Epoch 1 with the file's table; the engine stays off, so its ensembles wait
   h.arm(false);
-  h.queue(params(h, 2, 0, -10.0), false, 0x100);
-  h.queue(params(h, 3, 1, 8.0), false, 0x101);
+  h.queue(angle_params(h.image_address(0), {-10.0, -16.0}, 128, 3), false, 0x100);
+  h.queue(angle_params(h.image_address(1), {8.0, 2.0, 14.0}, 128, 3), false, 0x101);
   h.acquire(5, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
@@ -63,8 +46,8 @@ void top::test_main(Harness& h) {
   top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
-  h.queue(params(h, 2, 2, 15.0), false, 0x200);
-  h.queue(params(h, 1, 3, -3.0), false, 0x201);
+  h.queue(angle_params(h.image_address(2), {15.0, 9.0}, 128, 3), false, 0x200);
+  h.queue(angle_params(h.image_address(3), {-3.0}, 128, 3), false, 0x201);
   h.acquire(3, length, period, wave);
   h.wait_frames();
   h.quiesce(2000);
@@ -80,9 +63,9 @@ void top::test_main(Harness& h) {
   h.write(kEqCoef + 8, uint32_t(-20) & 0xFFF);
   h.arm_begin(false);
   uint64_t armed = h.cycle();
-  expect_arming_alone(h, 2, "after the third ARM");
+  expect_arming_status(h, kStatusArming, 2, "after the third ARM", true);
   h.write(kCtrl, kCtrlArm);
-  expect_arming_alone(h, 2, "after an ARM during the wait");
+  expect_arming_status(h, kStatusArming, 2, "after an ARM during the wait", true);
 
   // Starts during the wait are ignored and counted, and write nothing to the ring. They
   // come well after the ARM, because a start before the frame domain has ended epoch 2
@@ -112,7 +95,7 @@ void top::test_main(Harness& h) {
   }
   if (h.read(kCntCaptured) != captured) h.log().error("an acquisition was captured during the wait");
   h.wait_cycles(2000);
-  expect_arming_alone(h, 2, "after starts during the wait");
+  expect_arming_status(h, kStatusArming, 2, "after starts during the wait", true);
 
   // The engine drains epoch 1, whose set then goes to epoch 3. Epoch 3's ensembles are
   // large and the image port slow, so they are still being beamformed at the fifth ARM.
@@ -120,8 +103,8 @@ void top::test_main(Harness& h) {
   h.wait_records(2);
   h.arm_finish();
   h.backpressure(2);
-  h.queue(params(h, 4, 4, -14.0, 256), false, 0x300);
-  h.queue(params(h, 4, 5, 14.0, 256), false, 0x301);
+  h.queue(angle_params(h.image_address(4), {-14.0, -20.0, -8.0, -26.0}, 256, 3), false, 0x300);
+  h.queue(angle_params(h.image_address(5), {14.0, 8.0, 20.0, 2.0}, 256, 3), false, 0x301);
   h.acquire(8, later_length, period, wave);
   h.wait_frames();
 
@@ -129,7 +112,7 @@ void top::test_main(Harness& h) {
   top::perturbed_coefficients(s, h.rng(), 600, table);
   h.write_coefficients(table);
   h.arm();
-  h.queue(params(h, 1, 6, 4.0), false, 0x400);
+  h.queue(angle_params(h.image_address(6), {4.0}, 128, 3), false, 0x400);
   h.acquire(1, later_length, period, wave);
   h.wait_frames();
 
@@ -143,19 +126,14 @@ void top::test_main(Harness& h) {
   if (!waited) h.note("top_epochs: epoch 3 was drained before the fifth ARM, so that arming did not wait");
   h.wait_records(7);
   h.arm_finish();
-  h.queue(params(h, 2, 7, -12.0), false, 0x500);
+  h.queue(angle_params(h.image_address(7), {-12.0, -18.0}, 128, 3), false, 0x500);
   h.acquire(2, later_length, period, wave);
   h.wait_records(8);
 
-  // Every record in its epoch, beamformed and compared
-  const unsigned epochs[8] = {1, 1, 2, 2, 3, 3, 4, 5};
-  for (size_t i = 0; i < h.records().size() && i < 8; i++) {
-    const RecordSeen& r = h.records()[i];
-    if (r.record.epoch != epochs[i] || r.record.status != cbf::kStatusOk || !r.image_checked) {
-      h.log().error("record %zu: epoch %u, status %u%s; expected epoch %u, OK, image compared", i, r.record.epoch,
-                    r.record.status, r.image_checked ? "" : ", image not compared", epochs[i]);
-    }
-  }
+  // Every record in its epoch at its first number, beamformed and compared
+  const uint32_t epochs[8] = {1, 1, 2, 2, 3, 3, 4, 5};
+  const uint32_t first_numbers[8] = {0, 2, 0, 2, 0, 4, 0, 0};
+  for (size_t i = 0; i < 8; i++) expect_record(h, i, epochs[i], first_numbers[i]);
 }
 
 static const top::TestRegistration registration("top_epochs", top::test_main);
