@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
-"""Draws one-line RTL mutants and appends them to the mutant table."""
+"""Draws one-line RTL mutants into the mutant table, by the rules in the table's header."""
 
 import argparse
 import csv
-import functools
 import hashlib
 import pathlib
 import re
@@ -13,145 +12,92 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.csv"
-HEADER = """\
-# Mutant table. Every row is a deliberate test bug, a one-line fault that run.sh applies
-# to a copy of the RTL in the build folder, never to the product, to check that the
-# unit test named in the row catches it.
-#
-# draw.py takes the logic lines of each RTL file (no declarations, port or parameter
-# lists, loop or generate headers, elaboration checks, preprocessor blocks or assertion
-# sections; packages and the top level are left out) in two classes, control and
-# datapath. Each class is shuffled by shuf with a random source derived from the seed
-# string by SHA-256, and the first lines in that order where an operator applies are
-# taken. The operator is the first of this list that applies, at its first place on
-# the line: relational (== and != exchanged, < to <=, <= to <, > to >=, >= to >),
-# logical (&& and || exchanged), arithmetic (binary + and - exchanged), constant (a
-# decimal or sized literal N to N+1, a sized one modulo its width), invert (the
-# condition of an if negated), swap (the two arms of a ?: exchanged).
-#
-# A row leaves the table only if its mutant does not build or its line is gone, and
-# later draws only add rows. Line numbers are those of the commit in the draw's note,
-# and run.sh finds a line that has since moved by its text. The result is killed
-# (with the first failing seed and whether an RTL assertion, a testbench check or
-# the cycle watchdog caught it), survived, or equivalent (eqy) when the proof in
-# equiv/ID.eqy passes. Any other survivor needs a new check in its test, or a waiver
-# with its reason, and at most two rows are waived.
-"""
+CLASSES = ["control", "datapath"]
 FIELDS = ["id", "class", "file", "line", "operator", "old", "new", "test", "result", "waiver"]
 
-# File prefix, class and the unit test that covers it; the first match wins.
-# The top level and the packages are left out.
+# File prefix, class and unit test; the first match wins and a class of None leaves the file out
 UNITS = [
-    ("cbf_delay_sqrt", "datapath", "delay_sqrt"),
-    ("cbf_delay_", "datapath", "delay_gen"),
-    ("cbf_chbuf", "datapath", "chbuf"),
-    ("cbf_ram_flop", "datapath", "chbuf"),
-    ("cbf_interp_", "datapath", "interp_slice"),
-    ("cbf_sum_net", "datapath", "sum_net"),
-    ("cbf_compound", "datapath", "compound"),
-    ("cbf_ram_sp", "datapath", "compound"),
-    ("cbf_out", "datapath", "out"),
-    ("cbf_datapath", "datapath", "datapath"),
-    ("cbf_capture_writer", "control", "capture_writer"),
-    ("cbf_axi_rf_wr", "control", "capture_writer"),
-    ("cbf_capture", "control", "capture"),
-    ("cbf_sync", "control", "capture"),
-    ("cbf_ram_2clk", "control", "capture"),
-    ("cbf_acq_ring", "control", "acq_ring"),
-    ("cbf_window_ctrl", "control", "window_ctrl"),
-    ("cbf_sched_pkg", None, None),
-    ("cbf_sched", "control", "sched"),
-    ("cbf_axi_rf_rd", "control", "sched"),
-    ("cbf_desc_pkg", None, None),
-    ("cbf_desc", "control", "desc"),
-    ("cbf_axi_img", "control", "desc"),
-    ("cbf_regs", "control", "regs"),
+    ("cbf_delay_sqrt", "datapath", "delay_sqrt"), ("cbf_delay_", "datapath", "delay_gen"),
+    ("cbf_chbuf", "datapath", "chbuf"), ("cbf_ram_flop", "datapath", "chbuf"),
+    ("cbf_interp_", "datapath", "interp_slice"), ("cbf_sum_net", "datapath", "sum_net"),
+    ("cbf_compound", "datapath", "compound"), ("cbf_ram_sp", "datapath", "compound"),
+    ("cbf_out", "datapath", "out"), ("cbf_datapath", "datapath", "datapath"),
+    ("cbf_capture_writer", "control", "capture_writer"), ("cbf_axi_rf_wr", "control", "capture_writer"),
+    ("cbf_capture", "control", "capture"), ("cbf_sync", "control", "capture"),
+    ("cbf_ram_2clk", "control", "capture"), ("cbf_acq_ring", "control", "acq_ring"),
+    ("cbf_window_ctrl", "control", "window_ctrl"), ("cbf_sched_pkg", None, None),
+    ("cbf_sched", "control", "sched"), ("cbf_axi_rf_rd", "control", "sched"),
+    ("cbf_desc_pkg", None, None), ("cbf_desc", "control", "desc"),
+    ("cbf_axi_img", "control", "desc"), ("cbf_regs", "control", "regs"),
 ]
 
-DECL_WORDS = re.compile(
-    r"^(logic|wire|reg|bit|int|integer|genvar|typedef|localparam|parameter|input|output|"
-    r"inout|var|enum|struct|realtime|real|function|endfunction|module|endmodule|import)\b")
-TYPED_DECL = re.compile(
-    r"^[A-Za-z_]\w*(::\w+)?\s*(\[[^\]]*\]\s*)*[A-Za-z_]\w*\s*(\[[^\]]*\]\s*)*(,\s*\w+\s*)*;$")
+# Lines left out: declarations, checks, generate and loop headers
+SKIPPED = [
+    re.compile(r"^(logic|wire|reg|bit|int|integer|genvar|typedef|localparam|parameter|input|output|"
+               r"inout|var|enum|struct|realtime|real|function|endfunction|module|endmodule|import)\b"),
+    re.compile(r"^[A-Za-z_]\w*(::\w+)?\s*(\[[^\]]*\]\s*)*[A-Za-z_]\w*\s*(\[[^\]]*\]\s*)*(,\s*\w+\s*)*;$"),
+    re.compile(r"\$(error|fatal|display|warning)|begin\s*:\s*g_|^for\b"),
+]
 ASSERTION = re.compile(r"\b(assert|assume|cover)\s+property\b|^property\b|^endproperty\b|^\w+\s*:$")
+
+# Blocks skipped whole: first line, last line, and the brackets that must balance first.
+# A line goes to the first block of this list that is open or opens on it.
+BLOCKS = [
+    (r"^module ", r"^\);", None),
+    (r"^initial", "", (r"\bbegin\b", r"\bend\b")),
+    (r"^typedef(?!.*;$)", r"^}", None),
+    (r"#\($", r"^\)", None),
+    (ASSERTION, r";$", (r"\(", r"\)")),
+]
 
 
 def unit_of(name):
     return next(((cls, test) for prefix, cls, test in UNITS if name.startswith(prefix)), (None, None))
 
 
-@functools.lru_cache(maxsize=None)
-def source(rev, name):
-    return subprocess.run(["git", "-C", str(ROOT), "show", f"{rev}:rtl/{name}"],
-                          capture_output=True, text=True, check=True).stdout
+def git(*args):
+    return subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True, check=True).stdout
+
+
+def changed_lines(base, rev):
+    """Line numbers of rev's RTL added or changed since base, by file name."""
+    changed, name = {}, None
+    for line in git("diff", "-U0", "--no-renames", "--no-prefix", base, rev, "--", "rtl/").splitlines():
+        if line.startswith("+++ "):
+            name = pathlib.Path(line[4:]).name
+        elif line.startswith("@@ "):
+            start, count = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line).groups()
+            changed.setdefault(name, set()).update(range(int(start), int(start) + int(count or 1)))
+    return changed
 
 
 def candidates(text):
-    """Logic lines of one module: no declarations, port or parameter lists, checks,
-    preprocessor blocks, generate headers, loop headers (unrolled at elaboration) or
-    anything from the assertion label on."""
+    """Numbers of the logic lines of one module."""
     lines = text.splitlines()
-    out = []
-    in_header = in_initial = in_typedef = in_params = in_assert = False
-    ifdef_depth = initial_depth = paren_depth = 0
+    out, depth, ifdef = [], {}, 0
     for number, raw in enumerate(lines, 1):
-        text = raw.split("//")[0].strip()
+        code = raw.split("//")[0].strip()
         if raw.strip() == "// Assertions":
             break
-        if text.startswith("`if"):
-            ifdef_depth += 1
-        if ifdef_depth:
-            ifdef_depth -= text.startswith("`endif")
+        ifdef += code.startswith("`if")
+        if ifdef:
+            ifdef -= code.startswith("`endif")
             continue
-        # Blocks skipped whole: module header, initial, typedef body, parameter list
-        in_header = in_header or text.startswith("module ")
-        if in_header:
-            in_header = not text.startswith(");")
+        index = next((i for i, block in enumerate(BLOCKS) if i in depth or re.search(block[0], code)), None)
+        if index is not None:
+            _, last, brackets = BLOCKS[index]
+            level = depth.pop(index, 0)
+            if brackets:
+                level += len(re.findall(brackets[0], code)) - len(re.findall(brackets[1], code))
+            if level > 0 or not re.search(last, code):
+                depth[index] = level
             continue
-        if text.startswith("initial"):
-            in_initial, initial_depth = True, 0
-        if in_initial:
-            initial_depth += len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
-            in_initial = initial_depth > 0
+        if not code or code.startswith("/*") or any(p.search(code) for p in SKIPPED):
             continue
-        in_typedef = in_typedef or (text.startswith("typedef") and not text.endswith(";"))
-        if in_typedef:
-            in_typedef = not text.startswith("}")
-            continue
-        in_params = in_params or text.endswith("#(")
-        if in_params:
-            in_params = not text.startswith(")")
-            continue
-        if ASSERTION.search(text) or in_assert:
-            paren_depth = (paren_depth if in_assert else 0) + text.count("(") - text.count(")")
-            in_assert = paren_depth > 0 or not text.endswith(";")
-            continue
-        if not text or text.startswith("/*") or DECL_WORDS.match(text) or TYPED_DECL.match(text):
-            continue
-        if re.search(r"\$(error|fatal|display|warning)|begin\s*:\s*g_|^for\b", text):
-            continue
-        following = next((s.strip() for s in lines[number:] if s.strip()), "")
-        if "$error" not in following:
-            out.append((number, raw))
+        # Nor the condition of an elaboration check
+        if "$error" not in next((s.strip() for s in lines[number:] if s.strip()), ""):
+            out.append(number)
     return out
-
-
-def masked(code):
-    """Per character: False where an operator must not be mutated (part-select
-    ranges, cast widths)."""
-    active = [True] * len(code)
-    stack = []
-    for i, ch in enumerate(code):
-        if ch in "([{":
-            stack.append(i)
-        elif ch in ")]}" and stack:
-            start = stack.pop()
-            if (ch == "]" and ":" in code[start + 1:i]) or (ch == ")" and code[i + 1:i + 2] == "'"):
-                active[start:i + 1] = [False] * (i + 1 - start)
-    # Width of a cast or a sized literal
-    for m in re.finditer(r"\b\w+'(?=[sS]?[bBdDhHoO(])", code):
-        active[m.start():m.end()] = [False] * (m.end() - m.start())
-    return active
 
 
 def depth_at(code):
@@ -163,99 +109,84 @@ def depth_at(code):
     return out
 
 
-def nonblocking_at(code):
-    """Index of the non-blocking assignment, if the line has one."""
-    depth = depth_at(code)
-    m = next((m for m in re.finditer(r"(?<![<>=!])<=", code) if depth[m.start()] == 0), None)
-    if m is None or re.search(r"(?<![<>=!])=(?!=)", code[:m.start()]) or re.match(r"\s*(assign|return)\b", code):
-        return None
-    return m.start()
+def masked(code):
+    """Per character: False where no operator is mutated (part-select ranges, cast and
+    literal widths, the non-blocking assignment)."""
+    active, stack, depth = [True] * len(code), [], depth_at(code)
+    for i, ch in enumerate(code):
+        if ch in "([{":
+            stack.append(i)
+        elif ch in ")]}" and stack:
+            start = stack.pop()
+            if (ch == "]" and ":" in code[start + 1:i]) or (ch == ")" and code[i + 1:i + 2] == "'"):
+                active[start:i + 1] = [False] * (i + 1 - start)
+    for m in re.finditer(r"\b\w+'(?=[sS]?[bBdDhHoO(])", code):
+        active[m.start():m.end()] = [False] * (m.end() - m.start())
+    assign = next((m for m in re.finditer(r"(?<![<>=!])<=", code) if depth[m.start()] == 0), None)
+    blocking = assign and re.search(r"(?<![<>=!])=(?!=)", code[:assign.start()])
+    if assign and not blocking and not re.match(r"\s*(assign|return)\b", code):
+        active[assign.start():assign.end()] = [False, False]
+    return active
 
 
-def first(code, active, pattern, skip=None):
-    return next((m for m in re.finditer(pattern, code) if all(active[m.start():m.end()]) and m.start() != skip), None)
-
-
-def op_relational(code, active):
-    m = first(code, active, r"(?<![<>=!|\-])(==|!=|<=|>=|<|>)(?![<>=])", nonblocking_at(code))
-    flip = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-    return m and code[:m.start()] + flip[m.group(1)] + code[m.end():]
-
-
-def op_logical(code, active):
-    m = first(code, active, r"&&|\|\|")
-    return m and code[:m.start()] + ("||" if m.group() == "&&" else "&&") + code[m.end():]
-
-
-def op_arithmetic(code, active):
-    m = first(code, active, r"(?<=[\w)\]])\s*([+-])(?![+\-:=>])")
-    return m and code[:m.start(1)] + ("-" if m.group(1) == "+" else "+") + code[m.end(1):]
+def exchange(pattern, table):
+    def operator(code, active):
+        m = next((m for m in re.finditer(pattern, code) if all(active[m.start():m.end()])), None)
+        return m and code[:m.start(1)] + table[m.group(1)] + code[m.end(1):]
+    return operator
 
 
 def op_constant(code, active):
-    sized = r"\b(\d+)'([sS]?)([bBdDhHoO])([0-9a-fA-F_]+)\b"
-    for m in re.finditer(sized + r"|(?<![\w'.$])(\d+)(?![\w'.])", code):
+    for m in re.finditer(r"\b(\d+)'([sS]?)([bBdDhHoO])([0-9a-fA-F_]+)\b|(?<![\w'.$])(\d+)(?![\w'.])", code):
         width, sign, base, digits, plain = m.groups()
-        if plain is not None:
-            if not active[m.start()]:
-                continue
-            new = str(int(plain) + 1)
-        else:
-            if not active[m.start() + len(width) + 1]:
-                continue
-            radix = {"b": 2, "o": 8, "d": 10, "h": 16}[base.lower()]
-            value = (int(digits.replace("_", ""), radix) + 1) % (1 << int(width))
-            new = f"{width}'{sign}{base}" + {2: "{:b}", 8: "{:o}", 10: "{:d}", 16: "{:x}"}[radix].format(value)
-        return code[:m.start()] + new + code[m.end():]
+        if not active[m.start() if plain else m.start() + len(width) + 1]:
+            continue
+        if plain:
+            return code[:m.start()] + str(int(plain) + 1) + code[m.end():]
+        radix, style = {"b": (2, "b"), "o": (8, "o"), "d": (10, "d"), "h": (16, "x")}[base.lower()]
+        value = (int(digits.replace("_", ""), radix) + 1) % (1 << int(width))
+        return code[:m.start()] + f"{width}'{sign}{base}{value:{style}}" + code[m.end():]
     return None
 
 
 def op_invert(code, active):
-    m = re.match(r"(\s*(end\s+)?(else\s+)?if\s*)\(", code)
-    if not m:
-        return None
-    start = m.end() - 1
+    m = re.match(r"\s*(end\s+)?(else\s+)?if\s*\(", code)
     depth = depth_at(code)
-    end = next((i for i in range(start + 1, len(code)) if code[i] == ")" and depth[i] == depth[start]), None)
-    if end is None:
+    end = m and next((i for i in range(m.end(), len(code)) if code[i] == ")" and depth[i] == depth[m.end() - 1]), None)
+    if not end:
         return None
-    cond = code[start + 1:end].strip()
-    if re.fullmatch(r"!\s*[\w.]+(\[[^\]]*\])?", cond):
-        new = cond[1:].strip()
-    elif re.fullmatch(r"[\w.]+(\[[^\]]*\])?", cond):
-        new = "!" + cond
-    else:
-        new = f"!({cond})"
-    return code[:start + 1] + new + code[end:]
+    cond = code[m.end():end].strip()
+    simple = re.fullmatch(r"(!\s*)?([\w.]+(\[[^\]]*\])?)", cond)
+    new = f"!({cond})" if not simple else simple.group(2) if simple.group(1) else "!" + cond
+    return code[:m.end()] + new + code[end:]
 
 
 def op_swap(code, active):
-    if not code.rstrip().endswith(";"):
-        return None
     depth = depth_at(code)
     ask = next((i for i, ch in enumerate(code) if ch == "?" and active[i]), None)
-    if ask is None:
+    if ask is None or not code.rstrip().endswith(";"):
         return None
-    colon = end = None
-    for i in range(ask + 1, len(code)):
-        if depth[i] < depth[ask] or (depth[i] == depth[ask] and code[i] in ";,"):
-            end = i
-            break
-        if depth[i] == depth[ask] and code[i] == "?":
-            return None
-        if depth[i] == depth[ask] and code[i] == ":" and colon is None:
-            colon = i
-    if colon is None or end is None:
+    level = [d == depth[ask] for d in depth]
+    end = next((i for i in range(ask + 1, len(code)) if depth[i] < depth[ask] or level[i] and code[i] in ";,"), None)
+    marks = [i for i in range(ask + 1, end or 0) if level[i] and code[i] in "?:"]
+    if end is None or not marks or any(code[i] == "?" for i in marks):
         return None
-    return f"{code[:ask + 1]} {code[colon + 1:end].strip()} : {code[ask + 1:colon].strip()}{code[end:]}"
+    return f"{code[:ask + 1]} {code[marks[0] + 1:end].strip()} : {code[ask + 1:marks[0]].strip()}{code[end:]}"
 
 
-OPERATORS = [("relational", op_relational), ("logical", op_logical), ("arithmetic", op_arithmetic),
-             ("constant", op_constant), ("invert", op_invert), ("swap", op_swap)]
+# Tried in this order, each at its first place on the line
+OPERATORS = [
+    ("relational", exchange(r"(?<![<>=!|\-])(==|!=|<=|>=|<|>)(?![<>=])",
+                            {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">"})),
+    ("logical", exchange(r"(&&|\|\|)", {"&&": "||", "||": "&&"})),
+    ("arithmetic", exchange(r"(?<=[\w)\]])\s*([+-])(?![+\-:=>])", {"+": "-", "-": "+"})),
+    ("constant", op_constant),
+    ("invert", op_invert),
+    ("swap", op_swap),
+]
 
 
 def mutate(raw):
-    """First operator of the fixed list that applies, and the new line."""
     code, _, comment = raw.partition("//")
     code = code.rstrip()
     active = masked(code)
@@ -266,73 +197,79 @@ def mutate(raw):
     return None, None
 
 
-def random_source(seed, size=1 << 20):
-    handle = tempfile.NamedTemporaryFile(delete=False)
-    handle.write(b"".join(hashlib.sha256(f"{seed}:{i}".encode()).digest() for i in range(size // 32)))
-    handle.close()
-    return handle.name
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", required=True, help="string the shuffle is derived from")
     parser.add_argument("--per-class", type=int, default=15)
-    parser.add_argument("--only", choices=["control", "datapath"], help="draw one class only")
+    parser.add_argument("--only", choices=CLASSES, help="draw one class only")
+    parser.add_argument("--since", help="draw only from lines added or changed since this commit")
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, keep the table")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE,
                         help="table to add to (another path repeats a draw from scratch)")
     args = parser.parse_args()
 
-    rows = []
-    if args.table.exists():
-        with args.table.open() as handle:
-            rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
-    # Rows that left the table are noted in a comment and never drawn again, nor are their numbers
-    notes = args.table.read_text() if rows else ""
+    # Lines and ids of rows in the table or named in its comments are never drawn again
+    text = args.table.read_text() if args.table.exists() else ""
+    rows = list(csv.DictReader(line for line in text.splitlines() if not line.startswith("#")))
+    text = text if rows else ""
     taken = {(row["file"], int(row["line"])) for row in rows}
-    taken |= {(name, int(number)) for name, number in re.findall(r"^# .*\b(rtl/\w+\.sv):(\d+)", notes, re.M)}
-    gone = [int(n) for n in re.findall(r"^# M(\d+) left", notes, re.M)]
-
-    pool = {"control": [], "datapath": []}
-    for name in source(args.rev, "cbf_files.f").split():
-        cls = unit_of(name)[0]
-        if name.endswith(".sv") and cls:
-            pool[cls] += [f"{name}:{number}" for number, _ in candidates(source(args.rev, name))]
-
-    random_file = random_source(args.seed)
-    added = []
-    for cls in [args.only] if args.only else ["control", "datapath"]:
-        order = subprocess.run(["shuf", f"--random-source={random_file}"], input="\n".join(pool[cls]) + "\n",
-                               capture_output=True, text=True, check=True).stdout.split()
-        count = 0
-        for entry in order:
-            if count == args.per_class:
-                break
-            name, number = entry.split(":")
-            if (f"rtl/{name}", int(number)) in taken:
-                continue
-            raw = source(args.rev, name).splitlines()[int(number) - 1]
-            operator, new = mutate(raw)
-            if operator is None:
-                continue
-            count += 1
-            added.append({"class": cls, "file": f"rtl/{name}", "line": number, "operator": operator,
-                          "old": raw.strip(), "new": new.strip(), "test": unit_of(name)[1],
-                          "result": "not run", "waiver": ""})
-    pathlib.Path(random_file).unlink()
-
+    taken |= {(name, int(number)) for name, number in re.findall(r"^# .*\b(rtl/\w+\.sv):(\d+)", text, re.M)}
+    gone = [int(n) for n in re.findall(r"^# M(\d+) left", text, re.M)]
     next_id = 1 + max([int(row["id"][1:]) for row in rows] + gone, default=0)
-    for offset, row in enumerate(added):
-        row["id"] = f"M{next_id + offset:02d}"
-    commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", args.rev],
-                            capture_output=True, text=True, check=True).stdout.strip()
+
+    changed = changed_lines(args.since, args.rev) if args.since else None
+    names = [name for name in git("show", f"{args.rev}:rtl/cbf_files.f").split() if unit_of(name)[0]]
+    texts = {name: git("show", f"{args.rev}:rtl/{name}") for name in names if name.endswith(".sv")}
+
+    # A row's line is also taken where run.sh would apply it in this RTL
+    for row in rows:
+        lines = [line.strip() for line in texts.get(pathlib.Path(row["file"]).name, "").splitlines()]
+        number = int(row["line"])
+        if lines[number - 1:number] != [row["old"]] and lines.count(row["old"]) == 1:
+            taken.add((row["file"], lines.index(row["old"]) + 1))
+
+    pool = {cls: [] for cls in CLASSES}
+    for name, source in texts.items():
+        numbers = [n for n in candidates(source) if changed is None or n in changed.get(name, ())]
+        pool[unit_of(name)[0]] += [f"{name}:{n}" for n in numbers]
+
+    added = []
+    with tempfile.NamedTemporaryFile() as random_source:
+        blocks = (hashlib.sha256(f"{args.seed}:{i}".encode()).digest() for i in range(1 << 15))
+        random_source.write(b"".join(blocks))
+        random_source.flush()
+        for cls in [args.only] if args.only else CLASSES:
+            order = subprocess.run(["shuf", f"--random-source={random_source.name}"],
+                                   input="\n".join(pool[cls]) + "\n",
+                                   capture_output=True, text=True, check=True).stdout.split()
+            count = 0
+            for entry in order:
+                if count == args.per_class:
+                    break
+                name, number = entry.split(":")
+                raw = texts[name].splitlines()[int(number) - 1]
+                operator, new = mutate(raw)
+                if operator and (f"rtl/{name}", int(number)) not in taken:
+                    count += 1
+                    added.append({"id": f"M{next_id + len(added):02d}", "class": cls, "file": f"rtl/{name}",
+                                  "line": number, "operator": operator, "old": raw.strip(), "new": new.strip(),
+                                  "test": unit_of(name)[1], "result": "not run", "waiver": ""})
+    if not added:
+        sys.exit("draw.py: no line to draw from")
+
+    # Note line: the command that repeats the draw
+    options = f"--per-class {args.per_class}" + (f" --only {args.only}" if args.only else "")
+    where = f"on the RTL of commit {git('rev-parse', '--short', args.rev).strip()}"
+    if args.since:
+        base = git("rev-parse", "--short", args.since).strip()
+        options += f" --since {base}"
+        where += f", only its lines added or changed since commit {base}"
     handle = sys.stdout if args.dry_run else args.table.open("a")
     if not rows:
-        handle.write(HEADER)
-    handle.write(f"# Rows {added[0]['id']} to {added[-1]['id']}: draw.py --seed \"{args.seed}\" "
-                 f"--per-class {args.per_class}{' --only ' + args.only if args.only else ''}, "
-                 f"on the RTL of commit {commit}\n")
+        handle.write(TABLE.read_text().partition("\n# Rows")[0] + "\n")
+    command = f"draw.py --seed \"{args.seed}\" {options}"
+    handle.write(f"# Rows {added[0]['id']} to {added[-1]['id']}: {command}, {where}\n")
     writer = csv.DictWriter(handle, FIELDS, lineterminator="\n")
     if not rows:
         writer.writeheader()
