@@ -345,8 +345,10 @@ credit (``o_credit``) each time a band buffer is free again, and reports
 ``o_sat_valid``, ``o_sat_tag`` and ``o_sat_count`` for the saturated pixels of each
 beat.
 
-An abort holds until the scheduler releases the tag (``i_release_valid``,
-``i_release_tag``) at the ensemble's ``done``, before the tag is handed out again.
+An abort holds until the ensemble's ``done`` is taken, before the tag is handed out
+again. The output stage watches the ``done`` handshake itself (``i_done_valid``,
+``i_done_ready``, ``i_done_tag``) and releases the tag in the cycle that valid and
+ready are both high. A ``done`` that waits for ready releases nothing.
 Prepared bands of an aborted ensemble are still issued, sometimes long after the
 abort, and they are dropped here but still return their credits. An abort and a
 release never name the same tag in one cycle, and no abort follows the release of
@@ -357,7 +359,13 @@ Datapath (``cbf_datapath``)
 
 The datapath wires the delay generator, channel buffers, interpolation array,
 summing network, compound accumulator and output stage together. The scheduler
-drives it, and the image port takes its write requests.
+drives it, and the image port takes its write requests. Like the top level
+(``cbf_top``), the datapath is wiring only. It holds instances, port connections,
+struct field selections and zero extensions, and no gate of its own, so all of the
+block's logic sits in units that are synthesized and laid out. For the same reason
+the registers take the acquisition ring's discard report and capture's frame counts
+with their strobes and gate them there, and the output stage forms the release from
+the ``done`` handshake.
 
 .. list-table::
    :header-rows: 1
@@ -387,9 +395,10 @@ drives it, and the image port takes its write requests.
    * - ``i_abort_valid``, ``i_abort_tag``
      - ``logic``, ``tag_t``
      - drop the image writes of an ensemble
-   * - ``i_release_valid``, ``i_release_tag``
-     - ``logic``, ``tag_t``
-     - an ensemble has ended (its ``done``), so its tag is no longer aborted
+   * - ``i_done_valid``, ``i_done_ready``, ``i_done_tag``
+     - ``logic``, ``logic``, ``tag_t``
+     - the ``done`` handshake from the scheduler to the descriptor engine, whose
+       taken ``done`` ends any abort of its tag
    * - ``o_credit``
      - ``logic``
      - an output band buffer became free

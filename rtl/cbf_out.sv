@@ -4,8 +4,8 @@
 // and saturated to int16 in the next, then written into the band buffer of their
 // band. Full buffers are drained in arrival order as bursts on the write request
 // interface, W beats following their AW in the same order. A burst is started by
-// raising its AW and is always completed. An abort marks its tag until the scheduler
-// releases the tag at the end of the ensemble. While the mark holds, the tag's bursts
+// raising its AW and is always completed. An abort marks its tag until the handshake
+// of the ensemble's done releases the tag. While the mark holds, the tag's bursts
 // that have not started are dropped, and so is every band of the tag that arrives.
 // Every buffer that becomes free again returns one credit, dropped or not.
 
@@ -23,8 +23,9 @@ module cbf_out
     input  addr_t     [            1:0]      i_image_base,
     input  logic                             i_abort_valid,
     input  tag_t                             i_abort_tag,
-    input  logic                             i_release_valid,
-    input  tag_t                             i_release_tag,
+    input  logic                             i_done_valid,
+    input  logic                             i_done_ready,
+    input  tag_t                             i_done_tag,
     output logic                             o_aw_valid,
     input  logic                             i_aw_ready,
     output addr_t                            o_aw_addr,
@@ -189,14 +190,16 @@ module cbf_out
   // Aborted tags
   //
   // A prepared band of an aborted ensemble is still issued, possibly long after the
-  // abort, so the mark holds until the scheduler releases the tag at the ensemble's
-  // end rather than for a fixed time.
+  // abort, so the mark holds until the ensemble's done is taken rather than for a
+  // fixed time.
   logic [NUM_TAGS-1:0] aborted_r;
+  logic                release_valid;
   logic                band_start;
   logic                band_end;
   tag_t                band_tag;
   logic                start_dropped;
 
+  assign release_valid = i_done_valid && i_done_ready;
   assign band_start = f2_valid_r && f2_ctx_r.first;
   assign band_end = f2_valid_r && f2_ctx_r.final_cycle;
   assign band_tag = f2_ctx_r.band.tag;
@@ -209,7 +212,7 @@ module cbf_out
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (i_abort_valid && i_abort_tag == tag_t'(t)) begin
           aborted_r[t] <= 1'b1;
-        end else if (i_release_valid && i_release_tag == tag_t'(t)) begin
+        end else if (release_valid && i_done_tag == tag_t'(t)) begin
           aborted_r[t] <= 1'b0;
         end
       end
@@ -425,7 +428,7 @@ module cbf_out
     release_held = 1'b0;
     for (int b = 0; b < NUM_BUFFERS; b++) begin
       if (state_r[b] != BUF_FREE) buffers_used++;
-      if (state_r[b] != BUF_FREE && tag_r[b] == i_release_tag) release_held = 1'b1;
+      if (state_r[b] != BUF_FREE && tag_r[b] == i_done_tag) release_held = 1'b1;
     end
   end
 
@@ -511,17 +514,16 @@ module cbf_out
   // once none of its bands is left here
   a_abort_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_abort_valid && i_release_valid && i_abort_tag == i_release_tag))
+      !(i_abort_valid && release_valid && i_abort_tag == i_done_tag))
   else $error("cbf_out: abort and release of tag %0d in one cycle", i_abort_tag);
 
   a_release_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid |-> !release_held &&
-      !(i_valid && i_ctx.band.tag == i_release_tag) &&
-      !(f1_valid_r && f1_ctx_r.band.tag == i_release_tag) &&
-      !(f2_valid_r && band_tag == i_release_tag))
-  else
-    $error("cbf_out: tag %0d released with a band of it still in the output stage", i_release_tag);
+      release_valid |-> !release_held &&
+      !(i_valid && i_ctx.band.tag == i_done_tag) &&
+      !(f1_valid_r && f1_ctx_r.band.tag == i_done_tag) &&
+      !(f2_valid_r && band_tag == i_done_tag))
+  else $error("cbf_out: tag %0d released with a band of it still in the output stage", i_done_tag);
 
   a_w_in_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

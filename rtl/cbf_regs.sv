@@ -49,16 +49,12 @@ module cbf_regs
     input  logic                           i_irq_record,
     input  logic                           i_irq_halt,
     input  logic                           i_irq_drop,
-    input  logic                           i_irq_discard,
     input  logic                           i_irq_error,
     // Counter increments
     input  logic                           i_cnt_captured,
     input  logic        [     COUNT_W-1:0] i_cnt_drop_ring,
     input  logic        [     COUNT_W-1:0] i_cnt_drop_fifo,
     input  logic                           i_cnt_write_err,
-    input  logic        [     COUNT_W-1:0] i_cnt_discarded,
-    input  logic        [     COUNT_W-1:0] i_cnt_ignored,
-    input  logic        [     COUNT_W-1:0] i_cnt_capture_sat,
     input  logic        [     COUNT_W-1:0] i_cnt_out_sat,
     input  logic                           i_cnt_ensembles,
     input  logic                           i_cnt_aborted,
@@ -69,6 +65,13 @@ module cbf_regs
     input  logic                           i_perf_stall_delay,
     input  logic                           i_perf_stall_out,
     input  logic                           i_perf_idle,
+    // Discard report of the acquisition ring
+    input  logic                           i_discard_done,
+    input  logic        [     COUNT_W-1:0] i_discard_count,
+    // Frame counts from capture
+    input  logic                           i_count_valid,
+    input  logic        [     COUNT_W-1:0] i_count_ignored,
+    input  logic        [     COUNT_W-1:0] i_count_sat,
     // Ring configuration
     output addr_t                          o_acq_base,
     output addr_t                          o_desc_base,
@@ -476,11 +479,12 @@ module cbf_regs
   assign o_disarm = disarm_r;
   assign o_resume = resume_r;
 
-  // Interrupt; a bit set in the cycle of its clear stays set
+  // Interrupt; a bit set in the cycle of its clear stays set. A discard that freed no
+  // slot raises nothing.
   assign irq_set[IRQ_RECORD] = i_irq_record;
   assign irq_set[IRQ_HALT] = i_irq_halt;
   assign irq_set[IRQ_DROP] = i_irq_drop;
-  assign irq_set[IRQ_DISCARD] = i_irq_discard;
+  assign irq_set[IRQ_DISCARD] = i_discard_done && (i_discard_count != '0);
   assign irq_set[IRQ_ERROR] = i_irq_error;
   assign irq_clear = (write_select == SEL_IRQ_STATUS) ? i_pwdata[IRQ_W-1:0] : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
@@ -611,9 +615,9 @@ module cbf_regs
   assign counter_inc[CNT_DROP_RING]   = i_cnt_drop_ring;
   assign counter_inc[CNT_DROP_FIFO]   = i_cnt_drop_fifo;
   assign counter_inc[CNT_WRITE_ERR]   = count_t'(i_cnt_write_err);
-  assign counter_inc[CNT_DISCARDED]   = i_cnt_discarded;
-  assign counter_inc[CNT_IGNORED]     = i_cnt_ignored;
-  assign counter_inc[CNT_CAPTURE_SAT] = i_cnt_capture_sat;
+  assign counter_inc[CNT_DISCARDED]   = i_discard_done ? i_discard_count : '0;
+  assign counter_inc[CNT_IGNORED]     = i_count_valid ? i_count_ignored : '0;
+  assign counter_inc[CNT_CAPTURE_SAT] = i_count_valid ? i_count_sat : '0;
   assign counter_inc[CNT_OUT_SAT]     = i_cnt_out_sat;
   assign counter_inc[CNT_ENSEMBLES]   = count_t'(i_cnt_ensembles);
   assign counter_inc[CNT_ABORTED]     = count_t'(i_cnt_aborted);

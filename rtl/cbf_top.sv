@@ -315,15 +315,11 @@ module cbf_top
       .i_irq_record     (irq_record),
       .i_irq_halt       (irq_halt),
       .i_irq_drop       (irq_drop),
-      .i_irq_discard    (ring_discard_done && (ring_discard_count != '0)),
       .i_irq_error      (irq_error),
       .i_cnt_captured   (cnt_captured),
       .i_cnt_drop_ring  (COUNT_W'(cnt_drop_ring)),
       .i_cnt_drop_fifo  (COUNT_W'(cnt_drop_fifo)),
       .i_cnt_write_err  (cnt_write_err),
-      .i_cnt_discarded  (ring_discard_done ? COUNT_W'(ring_discard_count) : '0),
-      .i_cnt_ignored    (count_valid ? count_ignored : '0),
-      .i_cnt_capture_sat(count_valid ? count_sat : '0),
       .i_cnt_out_sat    (cnt_out_sat),
       .i_cnt_ensembles  (cnt_ensembles),
       .i_cnt_aborted    (cnt_aborted),
@@ -334,6 +330,11 @@ module cbf_top
       .i_perf_stall_delay(perf_stall_delay),
       .i_perf_stall_out (perf_stall_out),
       .i_perf_idle      (perf_idle),
+      .i_discard_done   (ring_discard_done),
+      .i_discard_count  (COUNT_W'(ring_discard_count)),
+      .i_count_valid    (count_valid),
+      .i_count_ignored  (count_ignored),
+      .i_count_sat      (count_sat),
       .o_acq_base       (acq_base),
       .o_desc_base      (desc_base),
       .o_desc_size      (desc_size),
@@ -740,8 +741,9 @@ module cbf_top
       .o_busy         (dp_busy),
       .i_abort_valid  (dp_abort_valid),
       .i_abort_tag    (dp_abort_tag),
-      .i_release_valid(done_valid && done_ready),
-      .i_release_tag  (done.tag),
+      .i_done_valid   (done_valid),
+      .i_done_ready   (done_ready),
+      .i_done_tag     (done.tag),
       .o_credit       (credit),
       .o_sat_valid    (sat_valid),
       .o_sat_tag      (sat_tag),
@@ -762,10 +764,5 @@ module cbf_top
   a_ring_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ring_refused)
   else $error("acquisition ring refused a request from a unit that does not own the slot");
-
-  a_release_not_aborted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(done_valid && done_ready && dp_abort_valid && dp_abort_tag == done.tag))
-  else $error("ensemble released in the cycle it is aborted");
 
 endmodule

@@ -133,7 +133,11 @@ uint64_t mix64(uint64_t x) {
 class Bench {
  public:
   Bench(int seed, const Geometry& geometry, int ensembles, int abort_mode, int verbose)
-      : seed_(seed), g_(geometry), rng_(mix64(static_cast<uint64_t>(seed))), verbose_(verbose) {
+      : seed_(seed),
+        g_(geometry),
+        rng_(mix64(static_cast<uint64_t>(seed))),
+        done_rng_(mix64(~static_cast<uint64_t>(seed))),
+        verbose_(verbose) {
     occupant_.assign(g_.buf_depth, -1);
     for (int e = 0; e < ensembles; ++e) build_ensemble(e);
     for (int e = 0; e < ensembles; ++e) plan_ensemble(e);
@@ -165,6 +169,9 @@ class Bench {
   // Scenario
   int rand_int(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+  // The done handshake draws from its own generator, so the rest of a seed's scenario does not
+  // depend on it
+  bool done_chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(done_rng_) < p; }
   void build_ensemble(int e);
   void choose_params(int e, cbf::EnsembleParams& p, std::string& kind);
   void draw_coefs(cbf::EnsembleParams& p, bool coherent);
@@ -192,6 +199,7 @@ class Bench {
   int seed_;
   Geometry g_;
   std::mt19937_64 rng_;
+  std::mt19937_64 done_rng_;
   int verbose_;
   int errors_ = 0;
   long cycle_ = 0;
@@ -227,6 +235,12 @@ class Bench {
   std::deque<int> credit_owner_;
   double issue_gap_ = 0.0;
   double prep_gap_ = 0.0;
+
+  // Done handshake
+  int done_pending_ = -1;
+  double done_prob_ = 1.0;
+  long done_waits_ = 0;
+  long ready_alone_aborted_ = 0;
 
   // Buffer landing
   std::vector<int> occupant_;
@@ -698,6 +712,8 @@ void Bench::new_phase() {
   issue_gap_ = kIssue[rand_int(0, 4)];
   prep_gap_ = chance(0.3) ? 0.3 : 0.0;
   phase_end_ = cycle_ + rand_int(50, 1500);
+  static const double kDone[] = {1.0, 0.7, 0.3};
+  done_prob_ = kDone[std::uniform_int_distribution<int>(0, 2)(done_rng_)];
 }
 
 // Inputs: what the design drove in the cycle that ends at this edge
@@ -744,8 +760,9 @@ enum Output {
   kOutWReady,
   kOutAbortValid,
   kOutAbortTag,
-  kOutReleaseValid,
-  kOutReleaseTag,
+  kOutDoneValid,
+  kOutDoneReady,
+  kOutDoneTag,
   kOutCoefLoad,
   kOutCoefEnsemble0,
   kOutCoefEnsemble1,
@@ -1137,15 +1154,36 @@ void Bench::drive(int* out, svBitVecVal* wr_bits) {
     }
   }
 
-  // Release the tag of one ended ensemble, never in the cycle of its abort
-  for (size_t e = 0; e < ens_.size(); ++e) {
-    if (static_cast<int>(e) == aborted_now || !ended(static_cast<int>(e))) continue;
-    Ensemble& en = ens_[e];
-    en.released = true;
-    out[kOutReleaseValid] = 1;
-    out[kOutReleaseTag] = en.tag;
-    if (verbose_) std::printf("cycle %ld: release ensemble %zu (tag %d)\n", cycle_ + 1, e, en.tag);
-    break;
+  // The done of one ended ensemble at a time, held until ready. Only the handshake
+  // releases the tag, and never in the cycle of an abort of it. Without a done, ready
+  // is still drawn, often beside the tag of the aborted ensemble while it is marked.
+  if (done_pending_ < 0) {
+    for (size_t e = 0; e < ens_.size(); ++e) {
+      if (static_cast<int>(e) == aborted_now || !ended(static_cast<int>(e))) continue;
+      done_pending_ = static_cast<int>(e);
+      break;
+    }
+  }
+  if (done_pending_ >= 0) {
+    Ensemble& en = ens_[done_pending_];
+    const bool ready = done_pending_ != aborted_now && done_chance(done_prob_);
+    out[kOutDoneValid] = 1;
+    out[kOutDoneReady] = ready;
+    out[kOutDoneTag] = en.tag;
+    if (ready) {
+      en.released = true;
+      if (verbose_) std::printf("cycle %ld: release ensemble %d (tag %d)\n", cycle_ + 1, done_pending_, en.tag);
+      done_pending_ = -1;
+    } else {
+      ++done_waits_;
+    }
+  } else {
+    const bool marked = abort_ensemble_ >= 0 && ens_[abort_ensemble_].aborted && !ens_[abort_ensemble_].released;
+    const bool aborted_tag = marked && done_chance(0.5);
+    out[kOutDoneReady] = done_chance(done_prob_);
+    const int any_tag = std::uniform_int_distribution<int>(0, kTags - 1)(done_rng_);
+    out[kOutDoneTag] = aborted_tag ? ens_[abort_ensemble_].tag : any_tag;
+    if (aborted_tag && out[kOutDoneReady]) ++ready_alone_aborted_;
   }
 
   aw_ready_ = chance(aw_prob_);
@@ -1288,9 +1326,10 @@ int Bench::finish() {
   std::printf("coverage: %zu bands (%ld back to back, %ld reading no row), %ld rows landed (%ld past L), "
               "cycles waiting for rows %ld and for a credit %ld, %d multi-tile, %d aborted, %d saturating ensembles, "
               "%d tags reused (%d after an abort), %d coefficient sets written, %d ensembles on the set of the other "
-              "bank\n",
+              "bank, %ld cycles of a done waiting for ready, %ld of ready without a done on the aborted tag\n",
               bands_.size(), back_to_back_, empty, rows_landed_, stale_rows_, waits_rows_, waits_credit_, tiles,
-              aborted, saturated, tags_reused_, aborted_tags_reused_, coef_loads_, coef_crossed_);
+              aborted, saturated, tags_reused_, aborted_tags_reused_, coef_loads_, coef_crossed_, done_waits_,
+              ready_alone_aborted_);
   std::printf("%s: %d errors, %ld cycles\n", errors_ ? "FAIL" : "PASS", errors_, cycle_);
   return errors_;
 }

@@ -4,7 +4,7 @@ module tb_datapath;
   import cbf_pkg::*;
 
   localparam int NUM_INPUTS = 16;
-  localparam int NUM_OUTPUTS = 27;
+  localparam int NUM_OUTPUTS = 28;
   localparam int RESET_CYCLES = 8;
 
   import "DPI-C" function int dp_init(
@@ -54,8 +54,9 @@ module tb_datapath;
   logic busy;
   logic abort_valid;
   tag_t abort_tag;
-  logic release_valid;
-  tag_t release_tag;
+  logic done_valid;
+  logic done_ready;
+  tag_t done_tag;
   logic credit;
   logic sat_valid;
   tag_t sat_tag;
@@ -72,41 +73,42 @@ module tb_datapath;
   logic w_last;
 
   cbf_datapath dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_cfg          (cfg),
-      .i_coef_set     (coef_set),
-      .i_cfg_load     (cfg_load),
-      .o_cfg_ready    (cfg_ready),
-      .i_prep_valid   (prep_valid),
-      .o_prep_ready   (prep_ready),
-      .i_prep_band    (prep_band),
-      .o_issue_ready  (issue_ready),
-      .i_issue        (issue),
-      .i_wr_valid     (wr_valid),
-      .i_wr_pos       (wr_pos),
-      .i_wr_beat      (wr_beat),
-      .i_wr_data      (wr_data),
-      .o_read_done    (read_done),
-      .o_busy         (busy),
-      .i_abort_valid  (abort_valid),
-      .i_abort_tag    (abort_tag),
-      .i_release_valid(release_valid),
-      .i_release_tag  (release_tag),
-      .o_credit       (credit),
-      .o_sat_valid    (sat_valid),
-      .o_sat_tag      (sat_tag),
-      .o_sat_count    (sat_count),
-      .o_aw_valid     (aw_valid),
-      .i_aw_ready     (aw_ready),
-      .o_aw_addr      (aw_addr),
-      .o_aw_len       (aw_len),
-      .o_aw_tag       (aw_tag),
-      .o_aw_final     (aw_final),
-      .o_w_valid      (w_valid),
-      .i_w_ready      (w_ready),
-      .o_w_data       (w_data),
-      .o_w_last       (w_last)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_coef_set   (coef_set),
+      .i_cfg_load   (cfg_load),
+      .o_cfg_ready  (cfg_ready),
+      .i_prep_valid (prep_valid),
+      .o_prep_ready (prep_ready),
+      .i_prep_band  (prep_band),
+      .o_issue_ready(issue_ready),
+      .i_issue      (issue),
+      .i_wr_valid   (wr_valid),
+      .i_wr_pos     (wr_pos),
+      .i_wr_beat    (wr_beat),
+      .i_wr_data    (wr_data),
+      .o_read_done  (read_done),
+      .o_busy       (busy),
+      .i_abort_valid(abort_valid),
+      .i_abort_tag  (abort_tag),
+      .i_done_valid (done_valid),
+      .i_done_ready (done_ready),
+      .i_done_tag   (done_tag),
+      .o_credit     (credit),
+      .o_sat_valid  (sat_valid),
+      .o_sat_tag    (sat_tag),
+      .o_sat_count  (sat_count),
+      .o_aw_valid   (aw_valid),
+      .i_aw_ready   (aw_ready),
+      .o_aw_addr    (aw_addr),
+      .o_aw_len     (aw_len),
+      .o_aw_tag     (aw_tag),
+      .o_aw_final   (aw_final),
+      .o_w_valid    (w_valid),
+      .i_w_ready    (w_ready),
+      .o_w_data     (w_data),
+      .o_w_last     (w_last)
   );
 
   // Issue only in a cycle the design offers it
@@ -215,8 +217,9 @@ module tb_datapath;
       wr_data <= '0;
       abort_valid <= 1'b0;
       abort_tag <= '0;
-      release_valid <= 1'b0;
-      release_tag <= '0;
+      done_valid <= 1'b0;
+      done_ready <= 1'b0;
+      done_tag <= '0;
       aw_ready <= 1'b0;
       w_ready <= 1'b0;
     end else begin
@@ -230,7 +233,7 @@ module tb_datapath;
       end
       cfg_load <= out_bits[0*32+:2];
       for (int s = 0; s < 2; s++) begin
-        if (out_bits[24*32+s]) coef_set[s] <= coef_table_of(int'(out_bits[(25+s)*32+:32]));
+        if (out_bits[25*32+s]) coef_set[s] <= coef_table_of(int'(out_bits[(26+s)*32+:32]));
       end
 
       band.bank = out_bits[4*32];
@@ -257,8 +260,9 @@ module tb_datapath;
       w_ready <= out_bits[19*32];
       abort_valid <= out_bits[20*32];
       abort_tag <= tag_t'(out_bits[21*32+:32]);
-      release_valid <= out_bits[22*32];
-      release_tag <= tag_t'(out_bits[23*32+:32]);
+      done_valid <= out_bits[22*32];
+      done_ready <= out_bits[23*32];
+      done_tag <= tag_t'(out_bits[24*32+:32]);
 
       if (done != 0) begin
         if (dp_finish() != 0) $fatal(1, "datapath test failed");

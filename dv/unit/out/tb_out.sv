@@ -36,8 +36,9 @@ module tb_out;
   addr_t     [            1:0]      image_base;
   logic                             abort_valid;
   tag_t                             abort_tag;
-  logic                             release_valid;
-  tag_t                             release_tag;
+  logic                             done_valid;
+  logic                             done_ready;
+  tag_t                             done_tag;
   logic                             aw_valid;
   logic                             aw_ready;
   addr_t                            aw_addr;
@@ -56,31 +57,32 @@ module tb_out;
   always #1 clk = ~clk;
 
   cbf_out u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_valid        (in_valid),
-      .i_ctx          (in_ctx),
-      .i_pix          (in_pix),
-      .i_out_shift    (out_shift),
-      .i_image_base   (image_base),
-      .i_abort_valid  (abort_valid),
-      .i_abort_tag    (abort_tag),
-      .i_release_valid(release_valid),
-      .i_release_tag  (release_tag),
-      .o_aw_valid     (aw_valid),
-      .i_aw_ready     (aw_ready),
-      .o_aw_addr      (aw_addr),
-      .o_aw_len       (aw_len),
-      .o_aw_tag       (aw_tag),
-      .o_aw_final     (aw_final),
-      .o_w_valid      (w_valid),
-      .i_w_ready      (w_ready),
-      .o_w_data       (w_data),
-      .o_w_last       (w_last),
-      .o_credit       (credit),
-      .o_sat_valid    (sat_valid),
-      .o_sat_tag      (sat_tag),
-      .o_sat_count    (sat_count)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_valid      (in_valid),
+      .i_ctx        (in_ctx),
+      .i_pix        (in_pix),
+      .i_out_shift  (out_shift),
+      .i_image_base (image_base),
+      .i_abort_valid(abort_valid),
+      .i_abort_tag  (abort_tag),
+      .i_done_valid (done_valid),
+      .i_done_ready (done_ready),
+      .i_done_tag   (done_tag),
+      .o_aw_valid   (aw_valid),
+      .i_aw_ready   (aw_ready),
+      .o_aw_addr    (aw_addr),
+      .o_aw_len     (aw_len),
+      .o_aw_tag     (aw_tag),
+      .o_aw_final   (aw_final),
+      .o_w_valid    (w_valid),
+      .i_w_ready    (w_ready),
+      .o_w_data     (w_data),
+      .o_w_last     (w_last),
+      .o_credit     (credit),
+      .o_sat_valid  (sat_valid),
+      .o_sat_tag    (sat_tag),
+      .o_sat_count  (sat_count)
   );
 
   // Random numbers
@@ -225,6 +227,8 @@ module tb_out;
   int aw_prob = 50;
   int w_prob = 70;
   int pause_prob = 8;
+  int done_prob = 60;
+  int done_pending = -1;
 
   // A tag is reused only after its release
   function automatic logic tag_free(input int e);
@@ -262,10 +266,11 @@ module tb_out;
   endfunction
 
   always @(posedge clk) begin
-    abort_valid   <= 1'b0;
-    abort_tag     <= tag_t'(next_rand());
-    release_valid <= 1'b0;
-    release_tag   <= tag_t'(next_rand());
+    abort_valid <= 1'b0;
+    abort_tag   <= tag_t'(next_rand());
+    done_valid  <= 1'b0;
+    done_ready  <= rand_below(100) < done_prob;
+    done_tag    <= tag_t'(next_rand());
     if (rst_n) begin
       // Credits come back in issue order
       if (credit) begin
@@ -367,14 +372,26 @@ module tb_out;
         end
       end
 
-      // Release the tag of one ended ensemble per cycle
-      foreach (ens[e]) begin
-        if (ended(e)) begin
-          release_valid <= 1'b1;
-          release_tag   <= ens[e].tag;
-          ens[e].released = 1'b1;
+      // The done of one ended ensemble at a time, held until it is taken. The tag is
+      // released by the handshake only, and never in the cycle of an abort of it.
+      if (done_pending < 0) begin
+        foreach (ens[e]) begin
+          if (ended(e)) begin
+            done_pending = e;
+            break;
+          end
+        end
+      end
+      if (done_pending >= 0) begin
+        logic ready;
+        ready = rand_below(100) < done_prob && ens[done_pending].abort_edge != cycle;
+        done_valid <= 1'b1;
+        done_ready <= ready;
+        done_tag   <= ens[done_pending].tag;
+        if (ready) begin
+          ens[done_pending].released = 1'b1;
           releases++;
-          break;
+          done_pending = -1;
         end
       end
     end
@@ -509,7 +526,7 @@ module tb_out;
 
   always @(posedge clk) begin
     if (!rst_n || in_valid || (aw_valid && aw_ready) || (w_valid && w_ready) || credit ||
-        release_valid) begin
+        (done_valid && done_ready)) begin
       last_progress <= cycle;
     end else if (cycle - last_progress > longint'(STALL_LIMIT)) begin
       $fatal(1, "tb_out: no progress for %0d cycles (watchdog)", STALL_LIMIT);
@@ -532,6 +549,31 @@ module tb_out;
         end
       end
       if (u_dut.aw_skip && u_dut.aw_burst_r != 0) skip_after_burst++;
+    end
+  end
+
+  // Abort marks as the design must hold them: set by an abort and cleared by the done
+  // handshake of the tag alone, not by a done still waiting or a ready without a done
+  logic [NUM_TAGS-1:0] mark_model;
+  int done_waits_marked = 0;
+  int ready_alone_marked = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_model <= '0;
+    end else begin
+      if (u_dut.aborted_r != mark_model) begin
+        fail($sformatf("abort marks %b, expected %b", u_dut.aborted_r, mark_model));
+      end
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (abort_valid && abort_tag == tag_t'(t)) begin
+          mark_model[t] <= 1'b1;
+        end else if (done_valid && done_ready && done_tag == tag_t'(t)) begin
+          mark_model[t] <= 1'b0;
+        end
+      end
+      if (done_valid && !done_ready && mark_model[done_tag]) done_waits_marked++;
+      if (!done_valid && done_ready && mark_model[done_tag]) ready_alone_marked++;
     end
   end
 
@@ -559,6 +601,9 @@ module tb_out;
     image_base  = '0;
     abort_valid = 1'b0;
     abort_tag   = '0;
+    done_valid  = 1'b0;
+    done_ready  = 1'b0;
+    done_tag    = '0;
     aw_ready    = 1'b0;
     w_ready     = 1'b0;
     repeat (5) @(posedge clk);
@@ -577,10 +622,12 @@ module tb_out;
       aw_prob = 20 + rand_below(81);
       w_prob = 10 + rand_below(91);
       pause_prob = rand_below(4) == 0 ? 60 : rand_below(10);
+      done_prob = 20 + rand_below(81);
       repeat (50 + rand_below(400)) @(posedge clk);
     end
-    aw_prob = 100;
-    w_prob  = 100;
+    aw_prob   = 100;
+    w_prob    = 100;
+    done_prob = 60;
     wait_idle();
 
     // Throughput: bands back to back, AW and W ready 70% of the time
@@ -651,9 +698,14 @@ module tb_out;
              late_arrivals, LATE_ISSUE, aborted_reuses);
     $display("out: throughput run stalled for credit in %0d of %0d cycles", stall_edges,
              active_edges);
+    $display("out: on marked tags, %0d cycles of done without ready, %0d of ready without done",
+             done_waits_marked, ready_alone_marked);
     if (drop_by_mark == 0 || drop_by_buffer == 0) fail("an abort path was never exercised");
     if (late_arrivals == 0) fail("no band of an aborted ensemble arrived late");
     if (aborted_reuses == 0) fail("no aborted tag was reused");
+    if (done_waits_marked == 0 || ready_alone_marked == 0) begin
+      fail("the done handshake was never split on an aborted tag");
+    end
     if (BAND_BURSTS > 1 && skip_after_burst == 0)
       fail("no abort fell between two bursts of a band");
     // The reduced build's band is shorter than the issue latency, so four buffers

@@ -26,6 +26,10 @@ constexpr int kNumCauses = 6;
 // Busy and the idle causes, of which exactly one counts with every counted cycle
 constexpr int kCauseCounters[kNumCauses] = {11, 12, 14, 16, 15, 17};
 constexpr int kIrqBits = 5;
+constexpr int kCntDiscarded = 4;
+constexpr int kCntIgnored = 5;
+constexpr int kCntCaptureSat = 6;
+constexpr uint32_t kCountMask = 0xFFFFu;
 constexpr int kNumCoefs = CBF_INTERP_SETS * CBF_INTERP_TAPS;
 constexpr uint32_t kAcqLengthReset = 2560;
 
@@ -142,6 +146,9 @@ enum Cover {
   kCovNewCauses,
   kCovReservedRead,
   kCovReservedWrite,
+  kCovDiscardIdle,
+  kCovDiscardEmpty,
+  kCovCountIdle,
   kCount
 };
 
@@ -176,6 +183,9 @@ const char* const kCoverName[kCount] = {
     "nonzero PERF_STALL_DELAY and PERF_IDLE reads",
     "reads of reserved coefficient words",
     "writes to reserved coefficient words",
+    "discard counts with the done strobe low",
+    "discards of no slot",
+    "frame counts with the valid strobe low",
 };
 
 struct Pending {
@@ -847,7 +857,8 @@ void regs_cycle(int rst_n, int psel, int penable, int pwrite, int paddr, int pwd
                 int epoch_start, const svOpenArrayHandle ring, int acq_length,
                 const svOpenArrayHandle offset_out, const svOpenArrayHandle mask_out,
                 const svOpenArrayHandle eq_out, const svOpenArrayHandle interp_out, int arm_hold,
-                int arm_dropped) {
+                int arm_dropped, int discard_done, int discard_count, int count_valid,
+                int count_ignored, int count_sat) {
   Cycle c{};
   c.rst_n = rst_n != 0;
   c.psel = psel != 0;
@@ -874,6 +885,22 @@ void regs_cycle(int rst_n, int psel, int penable, int pwrite, int paddr, int pwd
   c.cpl_head = uint32_t(cpl_head) & 0xFFFFu;
   for (int k = 0; k < kNumCounters; k++) {
     c.inc[k] = uint32_t(*static_cast<int*>(svGetArrElemPtr1(inc, k)));
+  }
+
+  // The discard report and the frame counts add only with their strobe, and a
+  // discard raises its interrupt only when it freed a slot
+  const uint32_t discarded = uint32_t(discard_count) & kCountMask;
+  const uint32_t ignored = uint32_t(count_ignored) & kCountMask;
+  const uint32_t saturated = uint32_t(count_sat) & kCountMask;
+  c.inc[kCntDiscarded] = discard_done ? discarded : 0u;
+  c.inc[kCntIgnored] = count_valid ? ignored : 0u;
+  c.inc[kCntCaptureSat] = count_valid ? saturated : 0u;
+  c.irq_set &= ~uint32_t(CBF_IRQ_DISCARD_MASK);
+  if (discard_done && discarded != 0) c.irq_set |= CBF_IRQ_DISCARD_MASK;
+  if (c.rst_n) {
+    if (!discard_done && discarded != 0) g.cover[kCovDiscardIdle]++;
+    if (discard_done && discarded == 0) g.cover[kCovDiscardEmpty]++;
+    if (!count_valid && (ignored != 0 || saturated != 0)) g.cover[kCovCountIdle]++;
   }
   c.epoch = uint32_t(epoch);
   c.epoch_start = epoch_start != 0;

@@ -18,6 +18,14 @@ module tb_regs;
   // Counters fed by a one-bit pulse; the others take a count
   localparam logic [NUM_COUNTERS-1:0] PULSE_COUNTER = 18'b11_1111_1111_0000_1001;
 
+  // Counters fed by a count beside a strobe (CNT_DISCARDED, CNT_IGNORED_FRAMES and
+  // CNT_CAPTURE_SAT), and interrupt bits with a port of their own (all but DISCARD)
+  localparam logic [NUM_COUNTERS-1:0] STROBED_COUNTER = 18'b00_0000_0000_0111_0000;
+  localparam int CNT_DISCARDED = 4;
+  localparam int CNT_IGNORED = 5;
+  localparam int IRQ_DISCARD = 3;
+  localparam logic [4:0] IRQ_PORTS = 5'b10111;
+
   // Busy and the idle causes, of which the scheduler asserts exactly one per cycle
   localparam logic [NUM_COUNTERS-1:0] CAUSE_COUNTER = 18'b11_1101_1000_0000_0000;
   localparam int NUM_CAUSES = 6;
@@ -55,7 +63,12 @@ module tb_regs;
     input int eq[],
     input int interp_coef[],
     input int arm_hold,
-    input int arm_dropped
+    input int arm_dropped,
+    input int discard_done,
+    input int discard_count,
+    input int count_valid,
+    input int count_ignored,
+    input int count_sat
   );
   import "DPI-C" function int regs_errors();
   import "DPI-C" function int regs_finish();
@@ -97,6 +110,11 @@ module tb_regs;
   logic    [      RING_W-1:0]               cpl_head;
   logic    [             4:0]               irq_set;
   logic    [     COUNT_W-1:0]               count_inc   [NUM_COUNTERS];
+  logic                                     discard_done;
+  logic    [     COUNT_W-1:0]               discard_count;
+  logic                                     count_valid;
+  logic    [     COUNT_W-1:0]               count_ignored;
+  logic    [     COUNT_W-1:0]               count_sat;
   addr_t                                    acq_base;
   addr_t                                    desc_base;
   logic    [      RING_W-1:0]               desc_size;
@@ -144,15 +162,11 @@ module tb_regs;
       .i_irq_record     (irq_set[0]),
       .i_irq_halt       (irq_set[1]),
       .i_irq_drop       (irq_set[2]),
-      .i_irq_discard    (irq_set[3]),
       .i_irq_error      (irq_set[4]),
       .i_cnt_captured   (count_inc[0][0]),
       .i_cnt_drop_ring  (count_inc[1]),
       .i_cnt_drop_fifo  (count_inc[2]),
       .i_cnt_write_err  (count_inc[3][0]),
-      .i_cnt_discarded  (count_inc[4]),
-      .i_cnt_ignored    (count_inc[5]),
-      .i_cnt_capture_sat(count_inc[6]),
       .i_cnt_out_sat    (count_inc[7]),
       .i_cnt_ensembles  (count_inc[8][0]),
       .i_cnt_aborted    (count_inc[9][0]),
@@ -163,6 +177,11 @@ module tb_regs;
       .i_perf_stall_delay(count_inc[16][0]),
       .i_perf_stall_out (count_inc[15][0]),
       .i_perf_idle      (count_inc[17][0]),
+      .i_discard_done   (discard_done),
+      .i_discard_count  (discard_count),
+      .i_count_valid    (count_valid),
+      .i_count_ignored  (count_ignored),
+      .i_count_sat      (count_sat),
       .o_acq_base       (acq_base),
       .o_desc_base      (desc_base),
       .o_desc_size      (desc_size),
@@ -189,6 +208,7 @@ module tb_regs;
   int    event_percent;
   bit    events_on;
   bit    wrap_mode;
+  bit    empty_discards;
 
   // Driver state
   typedef enum {
@@ -205,6 +225,7 @@ module tb_regs;
 
   function automatic logic [COUNT_W-1:0] random_count(int k);
     int pick;
+    if (STROBED_COUNTER[k]) return '0;
     if (wrap_mode && !PULSE_COUNTER[k] && k != PERF_CYCLES) return '1;
     if (!events_on || $urandom_range(99) >= event_percent || k == PERF_CYCLES) return '0;
     if (PULSE_COUNTER[k]) return COUNT_W'(1);
@@ -217,16 +238,40 @@ module tb_regs;
     endcase
   endfunction
 
+  // A strobe and the count beside it are drawn apart, so counts also arrive with the
+  // strobe low, where they must count nothing
+  function automatic logic random_strobe();
+    if (wrap_mode) return 1'b1;
+    return events_on && $urandom_range(99) < event_percent;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] random_amount();
+    if (wrap_mode) return '1;
+    case ($urandom_range(4))
+      0: return '0;
+      1: return COUNT_W'($urandom_range(1, 3));
+      2: return COUNT_W'($urandom_range(1, 64));
+      3: return COUNT_W'($urandom);
+      default: return '1;
+    endcase
+  endfunction
+
   // Events, status inputs and the APB manager, all driven from one process. The
   // driver's own state takes blocking assignments, so later steps of the same edge see it.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     // Events of the next cycle
-    irq_set <= (events_on && $urandom_range(99) < event_percent) ? 5'($urandom) : 5'd0;
+    irq_set <= (events_on && $urandom_range(99) < event_percent) ? 5'($urandom) & IRQ_PORTS :
+        5'd0;
     cause = CAUSE_INDEX[$urandom_range(NUM_CAUSES-1)];
     for (int k = 0; k < NUM_COUNTERS; k++) begin
       count_inc[k] <= CAUSE_COUNTER[k] ? COUNT_W'(k == cause) : random_count(k);
     end
+    discard_done  <= empty_discards ? 1'($urandom) : random_strobe();
+    discard_count <= empty_discards ? '0 : random_amount();
+    count_valid   <= random_strobe();
+    count_ignored <= random_amount();
+    count_sat     <= random_amount();
     if ($urandom_range(99) < 5) begin
       halted     <= 1'($urandom);
       halt_cause <= 3'($urandom);
@@ -254,7 +299,11 @@ module tb_regs;
       if (stage == STAGE_SETUP) begin
         penable <= 1'b1;
         stage = STAGE_ACCESS;
-        if (cur.access_irq >= 0) irq_set <= 5'(cur.access_irq);
+        if (cur.access_irq >= 0) begin
+          irq_set      <= 5'(cur.access_irq) & IRQ_PORTS;
+          discard_done <= cur.access_irq[IRQ_DISCARD];
+          if (cur.access_irq[IRQ_DISCARD]) discard_count <= COUNT_W'($urandom_range(1, 64));
+        end
       end
       if (stage == STAGE_NONE && queue.size() > 0) begin
         cur      = queue.pop_front();
@@ -274,6 +323,13 @@ module tb_regs;
           for (int k = 0; k < NUM_COUNTERS; k++) begin
             if (CAUSE_COUNTER[k]) count_inc[k] <= COUNT_W'(k == cur.setup_inc);
           end
+        end else if (cur.setup_inc == CNT_DISCARDED) begin
+          discard_done  <= 1'b1;
+          discard_count <= 7;
+        end else if (cur.setup_inc >= 0 && STROBED_COUNTER[cur.setup_inc]) begin
+          count_valid <= 1'b1;
+          if (cur.setup_inc == CNT_IGNORED) count_ignored <= 7;
+          else count_sat <= 7;
         end else if (cur.setup_inc >= 0) begin
           count_inc[cur.setup_inc] <= PULSE_COUNTER[cur.setup_inc] ? 1 : 7;
         end
@@ -399,7 +455,8 @@ module tb_regs;
                resume, disarm, arm, enable}), int'({busy, halt_cause, halted, arming, armed}),
                int'(irq_set), int'(desc_head), int'(cpl_head), inc_int, int'(epoch),
                int'(epoch_start), ring_int, int'(acq_length), offset_int, mask_int, eq_int,
-               coef_int, int'(arm_hold), int'(arm_dropped));
+               coef_int, int'(arm_hold), int'(arm_dropped), int'(discard_done),
+               int'(discard_count), int'(count_valid), int'(count_ignored), int'(count_sat));
     if (regs_errors() != 0) $fatal(1, "tb_regs: FAIL");
   end
   /* verilator lint_on BLKSEQ */
@@ -541,6 +598,7 @@ module tb_regs;
     event_percent = 30;
     events_on = 1'b1;
     wrap_mode = 1'b0;
+    empty_discards = 1'b0;
     stage = STAGE_NONE;
     gap_left = 0;
     reset_left = 0;
@@ -553,6 +611,11 @@ module tb_regs;
     pstrb   = '0;
     pprot   = '0;
     irq_set = '0;
+    discard_done = 1'b0;
+    discard_count = '0;
+    count_valid = 1'b0;
+    count_ignored = '0;
+    count_sat = '0;
     halted  = 1'b0;
     halt_cause = '0;
     busy    = 1'b0;
@@ -623,6 +686,17 @@ module tb_regs;
     wr('h014, 'h00);
     rd('h010);
     drain();
+
+    // Discards that freed no slot, alone: IRQ_STATUS stays clear and the line low
+    events_on = 1'b0;
+    empty_discards = 1'b1;
+    wr('h014, 'h1F);
+    wr('h010, 'h1F);
+    for (int i = 0; i < 20; i++) rd('h010, $urandom_range(4));
+    rd('h060 + 4 * CNT_DISCARDED);
+    wr('h014, 'h00);
+    drain();
+    empty_discards = 1'b0;
 
     // Counters read in the cycle of an increment
     for (int i = 0; i < 64; i++) begin
