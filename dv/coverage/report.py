@@ -3,6 +3,7 @@
 
 import argparse
 import collections
+import functools
 import glob
 import re
 import sys
@@ -17,76 +18,73 @@ ARM_COMMENTS = ("if", "else", "elsif", "case")
 # aw_backpressure under u_cover_rf is rf_aw_backpressure.
 PORT_CHECKERS = ("dv/cover/cbf_cover_axi.sv",)
 
-
-def parse_lines(text):
-    lines = set()
-    for part in filter(None, text.split(",")):
-        first, _, last = part.partition("-")
-        lines.update(range(int(first), int(last or first) + 1))
-    return lines
+# A point line: fields of KEY\x02VALUE, each after \x01, and its count
+POINT = re.compile(r"C '((?:\x01[^\x01\x02]+\x02[^\x01\x02]*)+)' ([0-9]+)")
+SPANS = re.compile(r"[0-9]+(?:-[0-9]+)?(?:,[0-9]+(?:-[0-9]+)?)*")
 
 
 def read_points(path, errors):
-    """Points merged over instances and builds: (file, line, column, type, name)."""
     points = collections.defaultdict(lambda: [0, set()])
     with open(path, encoding="latin-1") as handle:
-        for row in handle:
-            match = re.match(r"^C '(.*)' (\d+)$", row.rstrip("\n"))
-            if not match:
+        for number, row in enumerate(handle, 1):
+            row = row.rstrip("\n")
+            if number == 1:
+                if row != "# SystemC::Coverage-3":
+                    raise ValueError(f"{path}:1: not a coverage data file, {row[:60]!r}")
                 continue
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            match = POINT.fullmatch(row)
+            fields = dict(item.split("\x02") for item in match.group(1).split("\x01")[1:]) if match else {}
+            if not ({"f", "l", "t"} <= set(fields) and re.fullmatch(r"[0-9]+", fields["l"])
+                    and re.fullmatch(r"[0-9]+", fields.get("n", "0")) and SPANS.fullmatch(fields.get("S", "0"))):
+                raise ValueError(f"{path}:{number}: unparsed coverage line {row[:60]!r}")
             name = fields.get("o", fields.get("bin", ""))
-            if fields.get("f") in PORT_CHECKERS:
+            if fields["f"] in PORT_CHECKERS:
                 port = re.search(r"(?:^|\.)u_cover_(\w+)\.", fields.get("h", ""))
                 if not port:
                     errors.append(f"point {name} of {fields['f']} has no u_cover_PORT instance: {fields.get('h')}")
                     continue
                 name = f"{port.group(1)}_{name}"
-            line = int(fields.get("l", "0"))
-            key = (fields.get("f", ""), line, int(fields.get("n", "0")), fields.get("t", ""), name)
+            line = int(fields["l"])
+            key = (fields["f"], line, int(fields.get("n", "0")), fields["t"], name)
+            spans = [part.partition("-") for part in fields.get("S", str(line)).split(",")]
             points[key][0] += int(match.group(2))
-            points[key][1] |= parse_lines(fields["S"]) if "S" in fields else {line}
+            points[key][1].update(n for first, _, last in spans for n in range(int(first), int(last or first) + 1))
     return points
 
 
-def read_exclusions(path, errors):
-    """Rows of FILE | PATTERN | REASON; PATTERN is matched against the point's own line."""
-    exclusions = []
+def read_rules(path, errors):
+    rules = []
     with open(path, encoding="utf-8") as handle:
         for number, row in enumerate(handle, 1):
-            row = row.strip()
-            if not row or row.startswith("#"):
-                continue
             parts = [part.strip() for part in row.split("|")]
+            if not row.strip() or row.strip().startswith("#"):
+                continue
             if len(parts) != 3 or not all(parts):
                 errors.append(f"{path}:{number}: needs FILE | PATTERN | REASON")
                 continue
-            exclusions.append({"file": parts[0], "pattern": re.compile(parts[1]), "reason": parts[2],
-                               "where": f"{path}:{number}", "hits": 0})
-    return exclusions
+            try:
+                pattern = re.compile(parts[1])
+            except re.error as error:
+                errors.append(f"{path}:{number}: bad pattern, {error}")
+                continue
+            rules.append({"file": parts[0], "pattern": pattern, "reason": parts[2],
+                          "where": f"{path}:{number}", "hits": 0})
+    return rules
 
 
 def read_plan(path, errors):
-    """Cover point names from the first column of the plan's cover point tables."""
     try:
         with open(path, encoding="utf-8") as handle:
-            text = handle.read().split("\n")
+            text = handle.read()
     except OSError as error:
         errors.append(f"{path}: {error.strerror}")
         return []
+
+    # First column of every table whose header is Cover point
     names = []
-    in_table = header = False
-    for row in text:
-        if row.strip().startswith(".. list-table::"):
-            in_table, header = False, True
-            continue
-        match = re.match(r"^\s*\* - (.*)$", row)
-        if not match:
-            continue
-        cell = match.group(1).strip()
-        if header:
-            header, in_table = False, cell == "Cover point"
-        elif in_table:
+    for table in re.split(r"^\s*\.\. list-table::.*$", text, flags=re.M)[1:]:
+        cells = [cell.strip() for cell in re.findall(r"^\s*\* - (.*)$", table, re.M)]
+        for cell in cells[1:] if cells[:1] == ["Cover point"] else []:
             name = re.fullmatch(r"``(\w+)``", cell)
             if name:
                 names.append(name.group(1))
@@ -94,19 +92,18 @@ def read_plan(path, errors):
                 errors.append(f"{path}: cover point cell {cell!r} is not a ``name``")
     if not names:
         errors.append(f"{path}: no cover point table")
-    for name in sorted({name for name in names if names.count(name) > 1}):
-        errors.append(f"{path}: cover point {name} listed twice")
+    twice = sorted({name for name in names if names.count(name) > 1})
+    errors.extend(f"{path}: cover point {name} listed twice" for name in twice)
     return names
 
 
-def source_lines(cache, name):
-    if name not in cache:
-        try:
-            with open(name, encoding="utf-8") as handle:
-                cache[name] = handle.read().split("\n")
-        except OSError:
-            cache[name] = []
-    return cache[name]
+@functools.cache
+def source_lines(name):
+    try:
+        with open(name, encoding="utf-8") as handle:
+            return handle.read().split("\n")
+    except OSError:
+        return []
 
 
 def percent(hit, total):
@@ -121,81 +118,77 @@ def main():
     args = parser.parse_args()
 
     errors = []
-    points = read_points(args.data, errors)
-    exclusions = read_exclusions(args.exclusions, errors)
+    try:
+        points = read_points(args.data, errors)
+        rules = read_rules(args.exclusions, errors)
+    except OSError as error:
+        print(f"ERROR {error.filename}: {error.strerror}")
+        return 1
+    except ValueError as error:
+        print(f"ERROR {error}")
+        return 1
     plan = read_plan(args.plan, errors)
-    sources = {}
 
-    # Lines and branches of the RTL, less the exclusions
+    def excluded(name, rows):
+        rule = next((rule for rule in rules if rule["file"] == name
+                     and any(rule["pattern"].search(row) for row in rows)), None)
+        if rule:
+            rule["hits"] += 1
+        return rule
+
+    # Lines and branches of the RTL
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     named = collections.defaultdict(lambda: [0, set()])
-    excluded = 0
+    excluded_points = 0
     for key, (count, named_lines) in sorted(points.items()):
         name, line, _, kind, comment = key
         if kind in ("user", "covergroup"):
             named[comment][0] += count
             named[comment][1].add(f"{name}:{line}")
-            continue
-        if not name.startswith("rtl/") or kind not in ("line", "branch"):
-            continue
-        text = source_lines(sources, name)
-        text = text[line - 1] if 0 < line <= len(text) else ""
-        rule = next((rule for rule in exclusions if rule["file"] == name and rule["pattern"].search(text)), None)
-        if rule:
-            rule["hits"] += 1
-            excluded += 1
-            continue
-        for number in named_lines:
-            lines[name][number] = max(lines[name].get(number, 0), count)
-        if kind == "branch" or comment in ARM_COMMENTS:
-            branches[name][key] = count
+        elif name.startswith("rtl/") and kind in ("line", "branch"):
+            text = source_lines(name)
+            if excluded(name, [text[line - 1] if 0 < line <= len(text) else ""]):
+                excluded_points += 1
+                continue
+            for number in named_lines:
+                lines[name][number] = max(lines[name].get(number, 0), count)
+            if kind == "branch" or comment in ARM_COMMENTS:
+                branches[name][key] = count
 
     # A file without points is either wiring alone, or code that no test elaborates.
     # The latter is a miss unless a rule for the file matches one of its lines.
-    unbuilt = {}
-    wiring = []
-    for name in sorted(glob.glob("rtl/*.sv")):
-        if name in lines or name in branches:
-            continue
-        text = source_lines(sources, name)
-        if not any(re.match(r"\s*(always\w*|initial|final)\b", row) for row in text):
-            if any(row.startswith("module ") for row in text):
-                wiring.append(name)
-            continue
-        rule = next((rule for rule in exclusions if rule["file"] == name
-                     and any(rule["pattern"].search(row) for row in text)), None)
-        if rule:
-            rule["hits"] += 1
-        unbuilt[name] = rule
-    for rule in exclusions:
-        if rule["hits"] == 0:
-            errors.append(f"{rule['where']}: exclusion matches no point in {rule['file']}")
+    unbuilt, wiring = {}, []
+    for name in sorted(set(glob.glob("rtl/*.sv")) - set(lines) - set(branches)):
+        text = source_lines(name)
+        if any(re.match(r"\s*(always\w*|initial|final)\b", row) for row in text):
+            unbuilt[name] = excluded(name, text)
+        elif any(row.startswith("module ") for row in text):
+            wiring.append(name)
+    errors.extend(f"{rule['where']}: exclusion matches no point in {rule['file']}"
+                  for rule in rules if not rule["hits"])
 
     # Per file and total
+    def figures(label, hits):
+        print(f"{label:34} {hits[0]:5}/{hits[1]:<5} {percent(*hits[:2]):5.1f}% "
+              f"{hits[2]:5}/{hits[3]:<5} {percent(*hits[2:]):5.1f}%")
+
     print(f"{'file':34} {'lines':>15} {'branches':>15}")
-    line_hit = line_total = branch_hit = branch_total = 0
+    totals = [0, 0, 0, 0]
     for name in sorted(set(lines) | set(branches) | set(unbuilt) | set(wiring)):
         if name in wiring:
             print(f"{name:34} wiring only, no points")
-            continue
-        if name in unbuilt:
+        elif name in unbuilt:
             print(f"{name:34} {'excluded' if unbuilt[name] else 'never simulated'}")
-            continue
-        hits = (sum(1 for count in lines[name].values() if count), len(lines[name]),
-                sum(1 for count in branches[name].values() if count), len(branches[name]))
-        line_hit += hits[0]
-        line_total += hits[1]
-        branch_hit += hits[2]
-        branch_total += hits[3]
-        print(f"{name:34} {hits[0]:5}/{hits[1]:<5} {percent(hits[0], hits[1]):5.1f}% "
-              f"{hits[2]:5}/{hits[3]:<5} {percent(hits[2], hits[3]):5.1f}%")
-    line_percent = percent(line_hit, line_total)
-    branch_percent = percent(branch_hit, branch_total)
-    print(f"{'total':34} {line_hit:5}/{line_total:<5} {line_percent:5.1f}% "
-          f"{branch_hit:5}/{branch_total:<5} {branch_percent:5.1f}%")
-    print(f"excluded points: {excluded} by {len(exclusions)} rules")
-    for rule in exclusions:
+        else:
+            hits = (sum(map(bool, lines[name].values())), len(lines[name]),
+                    sum(map(bool, branches[name].values())), len(branches[name]))
+            totals = [total + hit for total, hit in zip(totals, hits)]
+            figures(name, hits)
+    figures("total", totals)
+    line_percent, branch_percent = percent(*totals[:2]), percent(*totals[2:])
+    print(f"excluded points: {excluded_points} by {len(rules)} rules")
+    for rule in rules:
         print(f"  {rule['file']} ({rule['hits']}): {rule['reason']}")
 
     # Cover points, each summed over its instances and builds
@@ -206,29 +199,25 @@ def main():
         print(f"  {name:34} {count:10} {', '.join(sorted(places))}{'' if count else '  MISSED'}")
         if len(places) > 1:
             errors.append(f"cover point {name} is declared in more than one place")
-    for name in plan:
-        if name not in named:
-            errors.append(f"cover point {name} of the test plan is not in the coverage data")
-    for name in sorted(set(named) - set(plan)):
-        errors.append(f"cover point {name} is not in the test plan")
+    errors.extend(f"cover point {name} of the test plan is not in the coverage data"
+                  for name in plan if name not in named)
+    errors.extend(f"cover point {name} is not in the test plan" for name in sorted(set(named) - set(plan)))
 
+    if not totals[1]:
+        errors.append(f"{args.data}: no line points of the RTL")
+    if not totals[3]:
+        errors.append(f"{args.data}: no branch points of the RTL")
     for error in errors:
         print(f"ERROR {error}")
-    if errors or line_total == 0:
+    if errors:
         return 1
-
-    misses = []
-    if line_percent < TARGET:
-        misses.append(f"lines {line_percent:.1f}% < {TARGET:.0f}%")
-    if branch_percent < TARGET:
-        misses.append(f"branches {branch_percent:.1f}% < {TARGET:.0f}%")
-    never = [name for name, rule in unbuilt.items() if not rule]
-    if never:
-        misses.append(f"{len(never)} RTL files never simulated")
-    if not named:
-        misses.append("no cover points declared")
-    elif cover_hit < len(named):
-        misses.append(f"{len(named) - cover_hit} cover points never hit")
+    never = sum(1 for rule in unbuilt.values() if not rule)
+    misses = [text for text, missed in (
+        (f"lines {line_percent:.1f}% < {TARGET:.0f}%", line_percent < TARGET),
+        (f"branches {branch_percent:.1f}% < {TARGET:.0f}%", branch_percent < TARGET),
+        (f"{never} RTL files never simulated", never),
+        ("no cover points declared", not named),
+        (f"{len(named) - cover_hit} cover points never hit", cover_hit < len(named))) if missed]
     if misses:
         # Only the target missed: exit 3, so that it can be told from a broken run
         print("BELOW TARGET: " + ", ".join(misses))

@@ -8,17 +8,19 @@ import sys
 import time
 from pathlib import Path
 
-CORNERS = ("WC", "BC")
-CHECKS = (("setup", "max"), ("hold", "min"))
-
 
 class CheckError(Exception):
     pass
 
 
+def need(value, message):
+    if not value:
+        raise CheckError(message)
+    return value
+
+
 def read_text(path):
-    if not path.is_file():
-        raise CheckError(f"missing {path}")
+    need(path.is_file(), f"missing {path}")
     return path.read_text()
 
 
@@ -30,47 +32,37 @@ def read_json(path):
 
 
 def synth_cells(stat, unit):
-    text = read_text(stat)
-    match = re.search(
-        rf"^=== {re.escape(unit)} ===\n(?:.*\n)*?\s+(\d+)\s+\S+\s+cells$", text, re.M
-    )
-    if not match:
-        raise CheckError(f"no cell count for {unit} in {stat}")
-    return int(match.group(1))
+    pattern = rf"^=== {re.escape(unit)} ===\n(?:.*\n)*?\s+(\d+)\s+\S+\s+cells$"
+    return int(need(re.search(pattern, read_text(stat), re.M), f"no cell count for {unit} in {stat}").group(1))
 
 
 def layout_cells(path):
     counts = {}
     for line in read_text(path).splitlines():
         words = line.split()
-        if len(words) != 2 or not words[1].isdigit():
-            raise CheckError(f"unparsed cell count line in {path}: {line!r}")
+        need(len(words) == 2 and words[1].isdigit(), f"unparsed cell count line in {path}: {line!r}")
         counts[words[0]] = int(words[1])
     missing = {"logic_cells", "hold_buffers", "macros"} - set(counts)
-    if missing:
-        raise CheckError(f"{path} lacks {', '.join(sorted(missing))}")
+    need(not missing, f"{path} lacks {', '.join(sorted(missing))}")
     return counts
 
 
-def wall_time(started):
+def start_time(path):
     try:
-        return round(time.time() - int(read_text(started).strip()))
+        return int(read_text(path).strip())
     except ValueError as error:
-        raise CheckError(f"unparsed start time in {started}") from error
+        raise CheckError(f"unparsed start time in {path}") from error
 
 
-def routed_nets(reports):
+def routed_nets(path):
     counts = {}
-    for line in read_text(reports / "6_signoff_nets.rpt").splitlines():
+    for line in read_text(path).splitlines():
         words = line.split()
-        if len(words) == 2 and words[0] == "unrouted":
-            continue
         if len(words) == 2 and words[0] in ("signal_nets", "unrouted_nets") and words[1].isdigit():
             counts[words[0]] = int(words[1])
-            continue
-        raise CheckError(f"unparsed net report line: {line!r}")
-    if set(counts) != {"signal_nets", "unrouted_nets"} or counts["signal_nets"] == 0:
-        raise CheckError("net report incomplete")
+        else:
+            need(len(words) == 2 and words[0] == "unrouted", f"unparsed net report line: {line!r}")
+    need(set(counts) == {"signal_nets", "unrouted_nets"} and counts["signal_nets"], "net report incomplete")
     return counts["signal_nets"], counts["unrouted_nets"]
 
 
@@ -79,162 +71,131 @@ def drc_count(reports, logs):
     for line in read_text(reports / "5_route_drc.rpt").splitlines():
         if line.startswith("violation type:"):
             listed += 1
-        elif line.strip() and not line[0].isspace():
-            raise CheckError(f"unparsed router DRC line: {line!r}")
+        else:
+            need(not line.strip() or line[0].isspace(), f"unparsed router DRC line: {line!r}")
     metrics = read_json(logs / "5_2_route.json")
-    if "detailedroute__route__drc_errors" not in metrics:
-        raise CheckError("router DRC count missing from the route metrics")
-    counted = int(metrics["detailedroute__route__drc_errors"])
-    if counted != listed:
-        raise CheckError(f"router DRC count {counted} differs from the {listed} listed")
+    need("detailedroute__route__drc_errors" in metrics, "router DRC count missing from the route metrics")
+    counted = metrics["detailedroute__route__drc_errors"]
+    need(type(counted) is int, f"router DRC count {counted!r} in the route metrics is not a whole number")
+    need(counted == listed, f"router DRC count {counted} differs from the {listed} listed")
     return counted
 
 
-def worst_path(reports, corner, kind):
-    path = reports / f"6_signoff_{corner}_{kind}.json"
+def worst_path(path):
     try:
         checks = read_json(path)["checks"]
     except (KeyError, TypeError) as error:
         raise CheckError(f"unparsed timing report {path}: {error}") from error
-    if not checks:
-        raise CheckError(f"no constrained path in {path}")
-    worst = None
-    for check in checks:
-        slack = check.get("slack")
-        if not isinstance(slack, (int, float)):
-            raise CheckError(f"path without slack in {path}")
-        if worst is None or slack < worst["slack"]:
-            worst = check
-    return worst
+    need(checks, f"no constrained path in {path}")
+    need(all(isinstance(check, dict) and isinstance(check.get("slack"), (int, float)) for check in checks),
+         f"path without slack in {path}")
+    return min(checks, key=lambda check: check["slack"])
 
 
 def agree_with_flow(logs, worst):
-    """The flow's own worst slack over both corners must match the per-corner paths."""
+    # The flow's worst slack is over both corners
     metrics = read_json(logs / "6_report.json")
     for name in ("setup", "hold"):
         key = f"finish__timing__{name}__ws"
-        if key not in metrics:
-            raise CheckError(f"{key} missing from the final metrics")
-        if name not in worst:
-            continue
-        if abs(float(metrics[key]) - worst[name] * 1e12) > 0.5:
-            raise CheckError(
-                f"{key} is {metrics[key]} ps, the corner reports give {worst[name] * 1e12:.1f} ps"
-            )
+        need(key in metrics, f"{key} missing from the final metrics")
+        if name in worst and abs(float(metrics[key]) - worst[name] * 1e12) > 0.5:
+            raise CheckError(f"{key} is {metrics[key]} ps, the corner reports give {worst[name] * 1e12:.1f} ps")
 
 
 def describe(check):
+    need(all(isinstance(check.get(key), str) for key in ("startpoint", "endpoint", "path_group"))
+         and isinstance(check.get("source_path", []), list), "path without its start, end, group or steps")
     cells = []
     for step in check.get("source_path", []):
-        instance = step.get("instance")
-        if instance and (not cells or cells[-1][0] != instance):
-            cells.append((instance, step.get("cell", "")))
-    logic = " ".join(cell for _, cell in cells)
-    return (
-        f"{check['startpoint']} -> {check['endpoint']} ({check['path_group']}), "
-        f"slack {check['slack'] * 1e12:.1f} ps, {len(cells)} cells: {logic}"
-    )
+        if step.get("instance") and (not cells or cells[-1][0] != step["instance"]):
+            cells.append((step["instance"], step.get("cell", "")))
+    return (f"{check['startpoint']} -> {check['endpoint']} ({check['path_group']}), "
+            f"slack {check['slack'] * 1e12:.1f} ps, {len(cells)} cells: {' '.join(cell for _, cell in cells)}")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
-    parser.add_argument("--synth-stat", type=Path, required=True)
-    parser.add_argument("--reports", type=Path, required=True)
-    parser.add_argument("--logs", type=Path, required=True)
-    parser.add_argument("--flow-failed", type=Path, required=True)
-    parser.add_argument("--equivalence", type=Path, required=True)
-    parser.add_argument("--started", type=Path, required=True)
+    for name in ("synth-stat", "reports", "logs", "flow-failed", "equivalence", "started"):
+        parser.add_argument(f"--{name}", type=Path, required=True)
     parser.add_argument("--parameters", default="")
     parser.add_argument("--record", type=Path)
     args = parser.parse_args()
-
-    fields = []
     failures = []
-    worst = {}
     record = {"unit": args.unit, "parameters": args.parameters.split()}
 
-    def step(name, action):
+    def step(name, action, *inputs):
         try:
-            return action()
+            return action(*inputs)
         except CheckError as error:
             failures.append(f"{name}: {error}")
-            return None
+        except (LookupError, TypeError, ValueError, AttributeError) as error:
+            # An input of an unexpected shape fails the unit, and the record is still written
+            failures.append(f"{name}: unexpected input, {error!r}")
+        return None
 
-    cells = step("synthesis", lambda: synth_cells(args.synth_stat, args.unit))
-    fields.append(f"cells {cells if cells is not None else '?'}")
-    record["synthesis_cells"] = cells
-
+    # Cells
+    record["synthesis_cells"] = step("synthesis", synth_cells, args.synth_stat, args.unit)
     if args.flow_failed.exists():
         failures.append("layout: the flow stopped before its final report")
+    placed = step("placed cells", layout_cells, args.reports / "4_pre_cts_cells.rpt") or {}
+    final = step("routed cells", layout_cells, args.reports / "6_signoff_cells.rpt") or {}
+    record.update(placed_cells=placed.get("logic_cells"), routed_cells=final.get("logic_cells"),
+                  hold_buffers=final.get("hold_buffers"), macros=final.get("macros"))
 
-    placed = step("placed cells", lambda: layout_cells(args.reports / "4_pre_cts_cells.rpt"))
-    final = step("routed cells", lambda: layout_cells(args.reports / "6_signoff_cells.rpt"))
-    record["placed_cells"] = placed["logic_cells"] if placed else None
-    record["routed_cells"] = final["logic_cells"] if final else None
-    record["hold_buffers"] = final["hold_buffers"] if final else None
-    record["macros"] = final["macros"] if final else None
-    fields.append(
-        f"placed {record['placed_cells'] if placed else '?'}, "
-        f"routed {record['routed_cells'] if final else '?'} "
-        f"with {record['hold_buffers'] if final else '?'} hold buffers"
-    )
+    # Timing per corner, slack in ps
+    worst = {}
+    for corner in ("WC", "BC"):
+        for name, kind in (("setup", "max"), ("hold", "min")):
+            path = step(f"{corner} {name}", worst_path, args.reports / f"6_signoff_{corner}_{kind}.json")
+            record[f"{corner}_{name}"] = None if path is None else round(path["slack"] * 1e12, 1)
+            if path is not None:
+                worst[name] = min(worst.get(name, path["slack"]), path["slack"])
+            if path is not None and path["slack"] < 0:
+                text = step(f"{corner} {name}", describe, path)
+                if text:
+                    failures.append(f"{corner} {name}: {text}")
+    step("flow metrics", agree_with_flow, args.logs, worst)
 
-    for corner in CORNERS:
-        figures = []
-        for name, kind in CHECKS:
-            check = step(f"{corner} {name}", lambda: worst_path(args.reports, corner, kind))
-            if check is None:
-                figures.append(f"{name} ?")
-                record[f"{corner}_{name}"] = None
-                continue
-            record[f"{corner}_{name}"] = round(check["slack"] * 1e12, 1)
-            worst[name] = min(worst.get(name, check["slack"]), check["slack"])
-            figures.append(f"{name} {check['slack'] * 1e12:+.1f}")
-            if check["slack"] < 0:
-                failures.append(f"{corner} {name}: {describe(check)}")
-        fields.append(f"{corner} " + " ".join(figures))
+    # Routing
+    record["drc"] = step("router DRC", drc_count, args.reports, args.logs)
+    if record["drc"]:
+        failures.append(f"router DRC: {record['drc']} violations")
+    nets = step("routing", routed_nets, args.reports / "6_signoff_nets.rpt")
+    record["nets"], record["unrouted_nets"] = nets or (None, None)
+    if record["unrouted_nets"]:
+        failures.append(f"routing: {record['unrouted_nets']} nets unrouted")
 
-    step("flow metrics", lambda: agree_with_flow(args.logs, worst))
-
-    drc = step("router DRC", lambda: drc_count(args.reports, args.logs))
-    fields.append(f"DRC {drc if drc is not None else '?'}")
-    record["drc"] = drc
-    if drc:
-        failures.append(f"router DRC: {drc} violations")
-
-    nets = step("routing", lambda: routed_nets(args.reports))
-    record["nets"] = nets[0] if nets else None
-    record["unrouted_nets"] = nets[1] if nets else None
-    if nets is None:
-        fields.append("nets ?")
-    else:
-        fields.append(f"nets routed {nets[0] - nets[1]}/{nets[0]}")
-        if nets[1]:
-            failures.append(f"routing: {nets[1]} nets unrouted")
-
+    # Equivalence and wall time
     try:
         code = int(read_text(args.equivalence).strip())
     except (CheckError, ValueError):
         code = None
-    verdict = {0: "equal", 1: "differ", 2: "undecided"}.get(code, "not run")
-    fields.append(f"equivalence {verdict}")
-    record["equivalence"] = verdict
+    record["equivalence"] = {0: "equal", 1: "differ", 2: "undecided"}.get(code, "not run")
     if code != 0:
         failures.append(f"equivalence: exit code {code}")
+    started = step("wall time", start_time, args.started)
+    record["wall_s"] = None if started is None else round(time.time() - started)
 
-    wall = step("wall time", lambda: wall_time(args.started))
-    fields.append(f"wall {wall if wall is not None else '?'} s")
-    record["wall_s"] = wall
+    def shown(key, form=""):
+        return "?" if record[key] is None else format(record[key], form)
 
+    fields = [f"cells {shown('synthesis_cells')}",
+              f"placed {shown('placed_cells')}, routed {shown('routed_cells')} "
+              f"with {shown('hold_buffers')} hold buffers",
+              *(f"{corner} setup {shown(corner + '_setup', '+.1f')} hold {shown(corner + '_hold', '+.1f')}"
+                for corner in ("WC", "BC")),
+              f"DRC {shown('drc')}",
+              "nets ?" if nets is None else f"nets routed {nets[0] - nets[1]}/{nets[0]}",
+              f"equivalence {record['equivalence']}",
+              f"wall {shown('wall_s')} s"]
     for failure in failures:
         print(f"  {failure}")
-    status = "FAIL" if failures else "PASS"
-    record["status"] = status
+    record["status"] = "FAIL" if failures else "PASS"
     record["failures"] = failures
     if args.record:
         args.record.write_text(json.dumps(record, indent=2) + "\n")
-    print(f"{status} {args.unit}: " + ", ".join(fields) + " (slack in ps)")
+    print(f"{record['status']} {args.unit}: " + ", ".join(fields) + " (slack in ps)")
     return 1 if failures else 0
 
 
