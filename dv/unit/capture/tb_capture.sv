@@ -200,6 +200,26 @@ module tb_capture;
     end
   end
 
+  // Commands into the frame domain
+  // A DISARM must find capture armed there, because it has an epoch to end. The arm
+  // state is sampled while the command waits, since the frame domain disarms as soon
+  // as the command arrives and takes it only once the epoch has drained.
+  logic command_found_armed;
+  int   disarm_commands = 0;
+
+  always @(posedge frame_clk) begin
+    if (!frame_rst_n || !dut.wr_link) begin
+      command_found_armed <= 1'b0;
+    end else if (dut.u_frame.i_cmd_valid && dut.u_frame.o_cmd_ready) begin
+      if (!dut.u_frame.i_cmd_arm && !command_found_armed)
+        fail("DISARM sent to the frame domain with capture already disarmed");
+      if (!dut.u_frame.i_cmd_arm) disarm_commands++;
+      command_found_armed <= 1'b0;
+    end else if (dut.u_frame.i_cmd_valid && dut.u_frame.armed_r) begin
+      command_found_armed <= 1'b1;
+    end
+  end
+
   // Core monitor
   realtime first_row_time;
   logic core_reset_teen;
@@ -563,6 +583,32 @@ module tb_capture;
     random_frames(10);
     checkpoint();
 
+    // Frame reset while disarmed, the next ARM written at a random point before or
+    // after the link returns
+    repeat (4) begin
+      int arm_delay;
+      set_d = random_set($urandom_range(24, 2), 1);
+      arm_delay = $urandom_range(60);
+      fork
+        begin
+          frame_rst_n <= 1'b0;
+          repeat ($urandom_range(7, 3)) drive_frame(1'b1, 1'($urandom_range(1)));
+          drive_frame(1'b1, 1'b1);
+          frame_rst_n <= 1'b1;
+          random_frames(15);
+        end
+        begin
+          @(posedge frame_clk);
+          while (!frame_rst_n) @(posedge clk);
+          core_cycles(arm_delay);
+          arm_with(set_d);
+        end
+      join
+      random_frames(10);
+      disarm_now();
+      checkpoint();
+    end
+
     // Frame reset alone: in the middle of an acquisition with entries in the FIFO, a
     // few frames after a start, and with lost starts held by a full FIFO. A start
     // comes in the first frame cycle after each reset. No frame is ignored just before
@@ -649,6 +695,9 @@ module tb_capture;
     disarm_now();
     checkpoint();
 
+    $display("tb_capture: %0d DISARM commands into the frame domain, each found capture armed",
+             disarm_commands);
+    if (disarm_commands == 0) fail("no DISARM reached the frame domain");
     if (cap_finish() != 0) $fatal(1, "tb_capture: FAIL");
     $display("tb_capture: PASS");
     $finish;
