@@ -195,21 +195,35 @@ The block keeps the coefficients of two epochs. An epoch's set is in use from it
 arming until no ensemble can use it any more. That is the case once the engine has
 moved on to a later epoch, which it does at the epoch's recorded tail or as soon as
 every start of the epoch has been taken, and every ensemble served from the epoch
-has ended, with its record written or its record write failed. A ``CTRL.ARM``
-written while both sets are in use ends the current epoch as usual, but the arming
-waits, with ``STATUS.ARMING`` set, until one of the sets is free, and only then
-takes the capture settings and coefficients from the registers and sends them to
-the frame domain. This is usually the older set, but the set of the epoch that the
-``ARM`` ended can be free first when that epoch served no ensemble. The epoch
-number in ``STATUS`` advances when the arming is sent. Valid frames during the
+has ended, with its record written or its record write failed. A record counts as
+written when its write response arrives, not when its data beat is accepted. A
+``CTRL.ARM`` written while both sets are in use ends the current epoch as usual, but
+the arming waits, with ``STATUS.ARMING`` set, until one of the sets is free, and
+only then takes the capture settings and coefficients from the registers and sends
+them to the frame domain. This is usually the older set, but the set of the epoch
+that the ``ARM`` ended can be free first when that epoch served no ensemble. The
+epoch number in ``STATUS`` advances when the wait ends. Valid frames during the
 wait, starts included, are ignored and counted in ``CNT_IGNORED_FRAMES``. Software
 must not write the shadowed registers while ``STATUS.ARMING`` is set. The wait ends
 once the older epoch's queued ensembles have been processed, which needs the engine
-enabled and not halted and a free entry in the completion ring for each of them. A
-``CTRL.DISARM`` during the wait is held like any ``DISARM`` while arming, so the
-new epoch starts and ends right after the wait. A frame-domain reset during the
-wait cancels the arming: ``STATUS.ARMING`` clears, no epoch starts, and software
-arms again. A ``CTRL.ARM`` during the wait is ignored.
+enabled and not halted and a free entry in the completion ring for each of them.
+When the engine has already moved past the epoch, the wait ends four core cycles
+after the write response of its last record. A ``CTRL.DISARM`` during the wait is
+held like any ``DISARM`` while arming, so the new epoch starts and ends right after
+the wait. A frame-domain reset during the wait cancels the arming: ``STATUS.ARMING``
+clears, no epoch starts, and software arms again. A reset near the end of the wait
+can instead let the arming go ahead (see Settled cases). A ``CTRL.ARM`` during the
+wait is ignored.
+
+After a wait, as after any arming, a start enters the new epoch only if the frame
+domain samples it with capture armed. That is from the frame after the frame domain
+has taken the set, about four frame cycles after the wait ends, until a ``DISARM``
+or a frame-domain reset reaches it. Starts before that are ignored. A ``DISARM``
+held during the wait reaches the frame domain four frame cycles after it took the
+set (five when a synchronizer resolves late), so only starts in those four frames
+are numbered in the epoch. Starts between the end of the wait and a frame-domain
+reset are numbered in the new epoch only if the frame domain took the set before
+the reset, which then ends the epoch with them. Otherwise they are ignored.
 
 Example: descriptor A has 8 angles and the transmit sequence stops after 12
 acquisitions. Software queues B and C (8 angles each) and then re-arms, which ends
@@ -614,12 +628,14 @@ register is ignored without error. Reserved bits read 0.
      - ``CNT_IGNORED_FRAMES``
      - RO
      - 0
-     - valid frames outside any acquisition
+     - valid frames outside any acquisition (a frame-domain reset can lose the last
+       few, see Resets)
    * - 0x078
      - ``CNT_CAPTURE_SAT``
      - RO
      - 0
-     - samples saturated by capture
+     - samples saturated by capture (a frame-domain reset can lose the last few, see
+       Resets)
    * - 0x07C
      - ``CNT_OUT_SAT``
      - RO
@@ -934,9 +950,15 @@ Settled cases
        again, so an ``ARM`` or ``DISARM`` in between is ignored. With no start
        while ``STATUS.ARMING`` is set, the epoch is empty (``T`` = 0)
    * - frame-domain reset while an arming waits for a coefficient set
-     - the arming is canceled if it still waits when the core side has taken the
-       last row from before the reset. An arming whose wait ends earlier goes
-       ahead, and capture arms once the frame domain is out of reset.
+     - depends on the core cycle in which the wait ends (the epoch number in
+       ``STATUS`` advances). A wait that ends by the first core clock edge after the
+       frame clock edge that samples the reset sends the arming, and the reset ends
+       the new epoch as it ends any other (``STATUS`` shows the new epoch disarmed).
+       A wait that ends later, up to the cycle in which the core side has taken the
+       last row from before the reset, goes ahead, and capture arms once the frame
+       domain is out of reset and linked again. A wait that ends later still is
+       canceled: ``STATUS.ARMING`` clears and the epoch number stays. A synchronizer
+       that resolves late can move the first of these edges one core cycle later
    * - saturation count of an aborted ensemble
      - pixels of bands dropped after the abort may or may not be counted, in the
        record and in ``CNT_OUT_SAT``
@@ -1036,6 +1058,33 @@ arrive during the reset cannot be counted. The epoch ends with the starts seen
 before the reset, so an ensemble that still needed acquisitions ends with
 ``EPOCH_END``. Software re-arms capture with the transmit sequence at angle 0. The
 capture settings are sent again with the arming.
+
+The frame domain gathers its counts of ignored frames and saturated samples and sends
+them to the core in one handshake every six frame cycles, so a frame-domain reset loses
+what has been gathered and what is still crossing. After the reset each of these
+counters lies between its exact value and the exact value less the contribution of the
+frames sampled in the last ``N`` frame cycles before the one that samples the reset.
+Nothing is counted twice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - What can be lost
+     - ``N``
+   * - ``CNT_IGNORED_FRAMES``
+     - the ignored frames among them
+     - 7
+   * - ``CNT_CAPTURE_SAT``
+     - the saturated samples of their rows
+     - 24 (reduced build 21)
+
+The saturation window is longer because a row reaches the count 17 frame cycles after
+its frame (14 in the reduced build). The bounds hold when the core side took the last
+row from before the previous frame-domain reset at least seven frame cycles before
+this one is sampled. Until then the counts wait in the frame domain for the two sides
+to link again, so a reset that comes sooner can also lose every count since the
+previous reset ended.
 
 The FIFO's pointers and their synchronizers on both sides are held at zero until
 both domains are out of reset and a handshake across the FIFO completes, so a

@@ -381,6 +381,18 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
      - a ``CTRL.DISARM`` while an arming waits for a coefficient set is held until the
        wait ends, and the epoch then starts and ends with no start in it.
        ``STATUS.ARMING`` stays set until then.
+   * - ``top_arm_wait_race``
+     - small
+     - a frame-domain reset swept across the end of an arming wait with the engine
+       running, in 96 trials from 2,500 cycles before to 400 cycles after the write
+       response of the record that frees the older set, at two image write latencies
+       and half of them with valid frames through the race. A reset that the frame
+       domain takes before that record's data beat cancels the arming or arms it
+       after the reset, one long before it cancels, one after ``STATUS.ARMED`` ends
+       the new epoch, and ``STATUS`` never goes back to the old epoch. Every record,
+       image and counter is compared, ``CNT_IGNORED_FRAMES`` after a reset against
+       the loss that the specification allows for the frames just before it, an
+       ensemble follows each reset, and the drained ring then takes 64 acquisitions.
    * - ``top_reset``
      - small
      - each reset alone in mid-traffic, re-arming, a bit-exact ensemble after each,

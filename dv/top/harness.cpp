@@ -1033,7 +1033,7 @@ void Harness::summary() {
 void expect_arming_status(Harness& h, uint32_t bits, uint32_t epoch, const char* when) {
   using namespace cbf::reg;
   uint32_t status = h.read(kStatus, false);
-  if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != epoch) {
+  if ((status & (kStatusArmed | kStatusArming)) != bits || ((status >> 8) & 0xFF) != (epoch & 0xFF)) {
     h.log().error("STATUS 0x%08x %s: expected ARMED/ARMING 0x%x in epoch %u", status, when, bits, epoch);
   }
 }
