@@ -313,3 +313,49 @@ samples from the lowest tap, against the 17 that the window always holds), the
 largest band span at ``|sin|`` = 0.5 and ``k`` = 4 over every accepted F-number (359
 rows), the mirror rule at phases 0, 31 to 33 and 63 with negative delays, the edge
 rule, and every width of the contract, and found them correct.
+
+Sign-off
+--------
+
+Before sign-off the top level and the datapath were read line by line for logic of
+their own, because layout covers the units alone, and a new top-level test raced a
+frame-domain reset against the end of an arming wait.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - The top level gated the discard report and the capture counts before the
+       register file, and formed the release of an aborted tag from the done
+       handshake. These gates lay outside every laid-out unit.
+     - low
+     - The register file takes the reports with their strobes and gates them, and
+       the output stage takes the done handshake. The top level and the datapath
+       now hold instances and wiring only.
+     - ``regs``, ``out`` and ``datapath`` unit tests, the layout of ``cbf_regs`` and
+       ``cbf_out``, ``make gate-eq``
+   * - 31
+     - A frame-domain reset loses the counts of ignored frames and saturated samples
+       that the frame domain has gathered or is still sending. The specification
+       said every sampled frame is counted.
+     - low
+     - The specification states the loss with its bound (the last 7 frame cycles
+       for ignored frames, 24 for saturated samples, 21 in the reduced build) and
+       that nothing is counted twice.
+     - ``top_arm_wait_race`` (ignored frames; the saturation bound is derived, not
+       tested)
+   * - 32
+     - The outcome of a frame-domain reset near the end of an arming wait, the
+       moment a record counts as written for freeing a coefficient set, and which
+       starts after a wait enter the new epoch were not stated.
+     - low
+     - All three are stated: the reset cancels, defers or ends the new epoch
+       depending on the core cycle in which the wait ends; a record counts at its
+       write response; starts count only once the frame domain is armed.
+     - ``top_arm_wait_race``
