@@ -1046,11 +1046,11 @@ void expect_record(Harness& h, size_t index, uint32_t epoch, uint32_t first_seq,
   const RecordSeen& seen = h.records()[index];
   const cbf::Record& r = seen.record;
   bool image = status == cbf::kStatusOk;
-  if (r.epoch != epoch || r.first_seq != first_seq || r.status != status || seen.write_failed != write_failed ||
-      seen.image_checked != image) {
+  if (r.epoch != (epoch & 0xFF) || r.first_seq != first_seq || r.status != status ||
+      seen.write_failed != write_failed || seen.image_checked != image) {
     h.log().error("record %zu: epoch %u, first number %u, status %u%s%s; expected epoch %u, number %u, status %d%s%s",
                   index, r.epoch, r.first_seq, r.status, seen.write_failed ? ", write failed" : "",
-                  seen.image_checked ? ", image compared" : "", epoch, first_seq, status,
+                  seen.image_checked ? ", image compared" : "", epoch & 0xFF, first_seq, status,
                   write_failed ? ", write failed" : "", image ? ", image compared" : "");
   }
 }

@@ -302,8 +302,8 @@ Perf read_perf(Harness& h);
 // STATUS.ARMED and ARMING as `bits`, and the epoch number. With check set, the STATUS
 // read is compared with the model as well.
 void expect_arming_status(Harness& h, uint32_t bits, uint32_t epoch, const char* when, bool check = false);
-// Record `index` in its epoch at first sequence number first_seq, with its status and
-// write outcome, and its image compared exactly when the status is OK
+// Record `index` in its epoch (the low 8 bits) at first sequence number first_seq, with
+// its status and write outcome, and its image compared exactly when the status is OK
 void expect_record(Harness& h, size_t index, uint32_t epoch, uint32_t first_seq, int status = cbf::kStatusOk,
                    bool write_failed = false);
 // The setup's table with every tap moved by up to spread codes

@@ -223,19 +223,22 @@ module tb_regs;
   int     reset_left;
   int     cause;
 
-  function automatic logic [COUNT_W-1:0] random_count(int k);
-    int pick;
-    if (STROBED_COUNTER[k]) return '0;
-    if (wrap_mode && !PULSE_COUNTER[k] && k != PERF_CYCLES) return '1;
-    if (!events_on || $urandom_range(99) >= event_percent || k == PERF_CYCLES) return '0;
-    if (PULSE_COUNTER[k]) return COUNT_W'(1);
-    pick = $urandom_range(3);
+  // Nonzero amounts: small, moderate, any, and the largest
+  function automatic logic [COUNT_W-1:0] amount_of(int pick);
     case (pick)
       0: return COUNT_W'($urandom_range(1, 3));
       1: return COUNT_W'($urandom_range(1, 64));
       2: return COUNT_W'($urandom);
       default: return '1;
     endcase
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] random_count(int k);
+    if (STROBED_COUNTER[k]) return '0;
+    if (wrap_mode && !PULSE_COUNTER[k] && k != PERF_CYCLES) return '1;
+    if (!events_on || $urandom_range(99) >= event_percent || k == PERF_CYCLES) return '0;
+    if (PULSE_COUNTER[k]) return COUNT_W'(1);
+    return amount_of($urandom_range(3));
   endfunction
 
   // A strobe and the count beside it are drawn apart, so counts also arrive with the
@@ -246,14 +249,10 @@ module tb_regs;
   endfunction
 
   function automatic logic [COUNT_W-1:0] random_amount();
+    int pick;
     if (wrap_mode) return '1;
-    case ($urandom_range(4))
-      0: return '0;
-      1: return COUNT_W'($urandom_range(1, 3));
-      2: return COUNT_W'($urandom_range(1, 64));
-      3: return COUNT_W'($urandom);
-      default: return '1;
-    endcase
+    pick = $urandom_range(4);
+    return (pick == 0) ? '0 : amount_of(pick - 1);
   endfunction
 
   // Events, status inputs and the APB manager, all driven from one process. The

@@ -109,13 +109,6 @@ uint32_t recent_ignored(top::Harness& h, const CountLog& log) {
   return 0;
 }
 
-cbf::EnsembleParams race_params(top::Harness& h, int angles, double first_degrees) {
-  cbf::EnsembleParams p = top::default_params(angles, h.next_image());
-  for (int a = 0; a < angles; a++) top::set_angle(p, a, first_degrees + 9.0 * a);
-  p.out_shift = 3;
-  return p;
-}
-
 uint32_t status_epoch(uint32_t status) { return (status >> 8) & 0xFF; }
 
 uint32_t read_status(top::Harness& h) {
@@ -155,20 +148,6 @@ struct WatchGuard {
   ~WatchGuard() { h.watch(nullptr); }
 };
 
-void expect_record(top::Harness& h, size_t index, uint32_t epoch, const char* name) {
-  if (index >= h.records().size()) {
-    h.log().error("test: record %zu (%s) missing", index, name);
-    return;
-  }
-  const top::RecordSeen& r = h.records()[index];
-  if (r.record.epoch != (epoch & 0xFF) || r.record.first_seq != 0 || r.record.status != cbf::kStatusOk ||
-      !r.image_checked) {
-    h.log().error("record %zu (%s): epoch %u, first number %u, status %u%s; expected epoch %u, number 0, OK",
-                  index, name, r.record.epoch, r.record.first_seq, r.record.status,
-                  r.image_checked ? "" : ", image not compared", epoch & 0xFF);
-  }
-}
-
 // CNT_IGNORED_FRAMES is checked here rather than by the harness, so that frames the
 // block fails to count are reported once, in the trial that loses them. A frame reset
 // may take the frames of its last kLossFrames frame cycles, and no more.
@@ -200,14 +179,14 @@ int64_t run_trial(top::Harness& h, const top::Setup& s, const Trial& trial, int6
   h.write_coefficients(table);
   h.arm(false);
   const uint32_t epoch_a = h.model().epoch();
-  h.queue(race_params(h, 2, -9.0), false, 0xA000u + uint32_t(first_record));
+  h.queue(top::fan_params(h.next_image(), 2, 64, -9.0, 9.0, 3), false, 0xA000u + uint32_t(first_record));
   h.acquire(2, kLength, kPeriod);
   h.wait_frames();
   top::perturbed_coefficients(s, h.rng(), 300, table);
   h.write_coefficients(table);
   h.arm(false);
   const uint32_t epoch_b = epoch_a + 1;
-  h.queue(race_params(h, 1, 6.0), false, 0xB000u + uint32_t(first_record));
+  h.queue(top::fan_params(h.next_image(), 1, 64, 6.0, 9.0, 3), false, 0xB000u + uint32_t(first_record));
   h.acquire(1, kLength, kPeriod);
   h.wait_frames();
   h.quiesce(1000);
@@ -273,8 +252,8 @@ int64_t run_trial(top::Harness& h, const top::Setup& s, const Trial& trial, int6
       status_epoch(settled) != status_epoch(after)) {
     h.log().error("STATUS 0x%08x once ARMING cleared, 0x%08x after the records", after, settled);
   }
-  expect_record(h, first_record, epoch_a, "epoch A");
-  expect_record(h, first_record + 1, epoch_b, "epoch B");
+  top::expect_record(h, first_record, epoch_a, 0);
+  top::expect_record(h, first_record + 1, epoch_b, 0);
 
   Outcome outcome = Outcome::kOther;
   if ((after & kStatusArmed) == 0 && status_epoch(after) == (epoch_b & 0xFF)) outcome = Outcome::kCanceled;
@@ -360,10 +339,10 @@ int64_t run_trial(top::Harness& h, const top::Setup& s, const Trial& trial, int6
     h.write_coefficients(table);
     h.arm(true);
   }
-  h.queue(race_params(h, 2, -4.0), false, 0xC000u + uint32_t(first_record));
+  h.queue(top::fan_params(h.next_image(), 2, 64, -4.0, 9.0, 3), false, 0xC000u + uint32_t(first_record));
   h.acquire(2, kLength, kPeriod);
   h.wait_records(first_record + 3);
-  expect_record(h, first_record + 2, epoch_c, "after the reset");
+  top::expect_record(h, first_record + 2, epoch_c, 0);
 
   // Close the epoch so the next trial starts with both sets free
   h.write(kCtrl, kCtrlEnable | kCtrlDisarm);
