@@ -120,6 +120,11 @@ package cbf_pkg;
   localparam int DESC_BEATS = 8;
   localparam int RECORD_BYTES = AXI_DATA_W / 8;
 
+  // Distribution groups: every broadcast into the array or the channel buffers is
+  // copied once per group of this many channels, in channel order
+  localparam int GROUP_CHANNELS = 8;
+  localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
+
   // Fixed latencies between units
   localparam int CHBUF_RD_LAT = 2;  // read block to window data
   localparam int INTERP_LATENCY = CHBUF_RD_LAT + 11;  // interpolation array, beat in to contributions out
