@@ -29,7 +29,8 @@ endif
 KEEP_OBJECTS ?=
 
 # Unit tests: dv/unit/NAME/files.f lists the testbench (paths relative to itself),
-# tb_NAME is its top, and every .cpp beside it and the reference model are linked in.
+# tb_NAME is its top, and every .cpp beside it, the reference model and the report of
+# a stop by the wall-clock limit are linked in.
 # The top-level tests dv/unit/top_*/ share one testbench per size, Vtb_top, which
 # links every top_*.cpp and runs the test named by +test=NAME. SIZES says which
 # builds a test runs at.
@@ -54,13 +55,13 @@ lint:
 	  $(SLANG) --top $(LINT_TOP) -F $$f -F $(SIM_MODELS) --error-limit 20 -Wextra -Werror=unused-but-set-variable; \
 	done
 
-# Self-checking unit and top-level tests. At full size a top-level test runs its
-# first seed here and the others under test-full.
+# Self-checking unit and top-level tests. At full size only the tests of
+# dv/ci_full.txt run here, their first seed; test-full runs every other full-size seed.
 test:
 	@bash dv/run_tests.sh $(BUILD) $(TEST_NAMES)
 
 test-full:
-	@bash dv/run_tests.sh -f $(BUILD) $(TOP_NAMES)
+	@bash dv/run_tests.sh -f $(BUILD) $(TEST_NAMES)
 
 # The budget exits 3 when only the image ratio is missed, which passes only while
 # accuracy is listed in dv/known_failures.txt; anything else fails.
@@ -101,8 +102,8 @@ define bench_recipe
 endef
 
 define unit_rule
-$(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) $(BENCH_DEPS)
-	$$(call bench_recipe,tb_$(1),$(2),-F dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp))
+$(BUILD)/$(2)/$(1)/Vtb_$(1): $$(wildcard dv/unit/$(1)/*) dv/unit/stop_time.cpp $(BENCH_DEPS)
+	$$(call bench_recipe,tb_$(1),$(2),-F dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) dv/unit/stop_time.cpp)
 endef
 $(foreach n,$(UNIT_NAMES),$(foreach s,full small,$(eval $(call unit_rule,$(n),$(s)))))
 

@@ -4,7 +4,7 @@ set -u
 full_seeds=0 coverage=0 skip=" "
 while getopts "fcx:" option; do
   case $option in
-    f) full_seeds=1 ;;       # the full-size top-level seeds after the first
+    f) full_seeds=1 ;;       # the full-size runs that the per-landing list leaves out
     c) coverage=1 ;;         # coverage builds, each run writing its own data
     x) skip=" $OPTARG " ;;   # NAME@SIZE list to leave out
     *) exit 2 ;;
@@ -17,9 +17,11 @@ cores=${TEST_CORES:-$(nproc)}
 memory=${TEST_MEMORY_GB:-20}
 started=$SECONDS
 
-# Work list. A top-level test at full size runs its first seed here and the others
-# only under -f, because each full-size run takes minutes. Every job is queued with
-# the cores and gigabytes it takes.
+# Work list. At full size only the tests of dv/ci_full.txt run, their first seed,
+# because full-size runs take minutes to hours; -f runs every other full-size seed
+# and nothing at the reduced size. Coverage runs every size and seed. Every job is
+# queued with the cores and gigabytes it takes.
+ci_full=" $(grep -v '^#' dv/ci_full.txt | tr '\n' ' ') "
 labels=()
 declare -A label_seeds=() label_bench=() bench_runs=()
 for name in "$@"; do
@@ -27,8 +29,12 @@ for name in "$@"; do
     label="$name@$size"
     [[ $skip == *" $label "* ]] && { echo "SKIP $label"; continue; }
     seeds=($(cat "dv/unit/$name/SEEDS.$size" 2>/dev/null || cat "dv/unit/$name/SEEDS" 2>/dev/null || echo 1))
-    if [[ $name == top_* && $size == full ]]; then
+    if [ $coverage -eq 1 ]; then
+      :
+    elif [ $size = full ] && [[ $ci_full == *" $name "* ]]; then
       [ $full_seeds -eq 1 ] && seeds=("${seeds[@]:1}") || seeds=("${seeds[0]}")
+    elif [ $size = full ]; then
+      [ $full_seeds -eq 1 ] || seeds=()
     elif [ $full_seeds -eq 1 ]; then
       seeds=()
     fi
@@ -68,10 +74,16 @@ build_bench() {
   make -s --no-print-directory BUILD="$build" JOBS="$job_cores" \
     $([ $coverage -eq 1 ] && echo COVERAGE=1) "$1" >>"$build/make.log" 2>&1
 }
-# A run's wall-clock limit is 900 s, or the seconds in its test's TIMEOUT file
+# The wall-clock limit is only a backstop for a simulator that stops advancing, because
+# the testbenches' cycle watchdogs find hangs. It allows three times a run's cycle
+# count, from its test's CYCLES file, at 200 cycles a second at full size and 2,000 at
+# the reduced size, and never less than 900 s.
 run_seed() {
-  local log="$build/$3/$2/run.$4.log" args=() start=$SECONDS limit
-  limit=$(cat "dv/unit/$2/TIMEOUT" 2>/dev/null || echo 900)
+  local log="$build/$3/$2/run.$4.log" args=() start=$SECONDS cycles rate limit
+  cycles=$(awk -v size="$3" '$1 == size { print $2 }' "dv/unit/$2/CYCLES" 2>/dev/null)
+  rate=$([ "$3" = full ] && echo 200 || echo 2000)
+  limit=$((3 * ${cycles:-0} / rate))
+  [ $limit -ge 900 ] || limit=900
   [[ $2 == top_* ]] && args+=("+test=$2")
   [ $coverage -eq 1 ] && args+=("+verilator+coverage+file+$build/$3/$2/cov.$4.dat")
   timeout "$limit" "$1" "${args[@]}" +seed="$4" +verilator+seed+"$4" +verilator+rand+reset+2 >"$log" 2>&1

@@ -7,10 +7,13 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
+#include <csignal>
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
 #include <sstream>
+
+#include <unistd.h>
 
 namespace top {
 
@@ -1237,8 +1240,20 @@ const std::string& test_name() { return selected_test; }
 TestRegistration::TestRegistration(const char* name, TestBody body) { registry()[name] = body; }
 }  // namespace top
 
+// The test runner's wall-clock limit ends a run with SIGTERM; say where it stood
+static void report_wall_limit(int signal_number) {
+  char line[96];
+  unsigned long long cycle = harness ? harness->cycle() : 0;
+  int length = std::snprintf(line, sizeof line, "tb_top: stopped by signal %d at cycle %llu\n", signal_number, cycle);
+  if (length > 0) {
+    [[maybe_unused]] ssize_t written = write(STDERR_FILENO, line, size_t(length));
+  }
+  _exit(128 + signal_number);
+}
+
 extern "C" void top_init(int num_channels, int num_depths, int seed, const char* coef_path) {
   coefficient_path = coef_path ? coef_path : "";
+  std::signal(SIGTERM, report_wall_limit);
 
   // Test named by +test, or the only one linked in
   const auto& tests = registry();
