@@ -44,7 +44,7 @@ BENCH_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/cover/* dv/sim_models/* dv/model/*.
 all: lint test elab
 
 help:
-	@echo "targets: lint test test-full elab accuracy accuracy-rtl coverage formal mutants unit-NAME (SIZE=full|small) clean"
+	@echo "targets: lint test test-full elab accuracy accuracy-large accuracy-rtl coverage formal mutants unit-NAME (SIZE=full|small) clean"
 
 # Lint: Verilator and slang on each shipped build
 lint:
@@ -69,6 +69,15 @@ accuracy:
 	@$(PYTHON) dv/accuracy/budget.py; rc=$$?; \
 	if [ $$rc -eq 3 ] && grep -qx accuracy dv/known_failures.txt; then \
 	  echo "KNOWN-FAIL accuracy: image ratio below 40 dB (listed in dv/known_failures.txt)"; \
+	else exit $$rc; fi
+
+# The largest configurations of the operating range (32 angles, 4,096 rows), which
+# take several minutes, so they stay out of CI. Exit codes as for accuracy.
+.PHONY: accuracy-large
+accuracy-large:
+	@$(PYTHON) dv/accuracy/budget.py --set large; rc=$$?; \
+	if [ $$rc -eq 3 ] && grep -qx accuracy-large dv/known_failures.txt; then \
+	  echo "KNOWN-FAIL accuracy-large: image ratio below 40 dB (listed in dv/known_failures.txt)"; \
 	else exit $$rc; fi
 
 # Line and branch coverage over every test, merged. Coverage builds go to their own

@@ -6,6 +6,7 @@ import os
 import sys
 import tempfile
 import time
+from dataclasses import dataclass, replace
 
 # One core: the run time is budgeted for a single thread
 for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
@@ -26,6 +27,7 @@ WIDTH_TOLERANCE = 0.05
 EIGHT_ANGLES = np.deg2rad(np.linspace(-20.0, 20.0, 8))
 ONE_ANGLE = np.array([0.0])
 OUTPUT_PEAK = 30000.0
+BAND = 32
 SHIPPED = fixed.FILTER
 # Measured alongside: the two larger filters the shipped one was chosen over, and
 # the 4-tap, 16-phase filter of the requirements
@@ -35,6 +37,24 @@ CONFIGS = [("point", 4.0, EIGHT_ANGLES), ("speckle", 4.0, EIGHT_ANGLES),
            ("point", 4.0, ONE_ANGLE), ("speckle", 4.0, ONE_ANGLE),
            ("point", 8.0, EIGHT_ANGLES), ("speckle", 8.0, EIGHT_ANGLES),
            ("point", 8.0, ONE_ANGLE), ("speckle", 8.0, ONE_ANGLE)]
+
+# Operating range: angle sets by name
+THIRTY_TWO_ANGLES = np.deg2rad(np.linspace(-20.0, 20.0, 32))
+EIGHT_NARROW = np.deg2rad(np.linspace(-10.0, 10.0, 8))
+PLUS_TEN = np.deg2rad([10.0])
+MINUS_TWENTY = np.deg2rad([-20.0])
+ANGLE_SETS = {"a1": ONE_ANGLE, "a1p10": PLUS_TEN, "a1m20": MINUS_TWENTY,
+              "a8": EIGHT_ANGLES, "a8n": EIGHT_NARROW, "a32": THIRTY_TWO_ANGLES}
+FNUM_MAX = 255 / 16.0
+# At the largest F-number a 512-row image from row 0 has at most two elements a
+# side at k = 4 and one at k = 8, too few for a lateral width, so those images
+# start deeper.
+DEEP_FIRST_ROW = 3072
+LARGE_ROWS = 4096
+# Lateral reach from a scatterer to the farthest element: the speckle field spans
+# columns -8 to 135, and the point targets sit at columns 24 to 104.
+SPECKLE_REACH = echo.SPECKLE_RIGHT
+POINT_REACH = max(echo.POINT_COLUMNS)
 
 
 def db(ratio):
@@ -46,8 +66,18 @@ def hann_window():
     return np.rint(1023 * (0.5 - 0.5 * np.cos(2 * np.pi * (i + 0.5) / fixed.WINDOW_TAPS))).astype(np.int64)
 
 
-def acquisition_length(rows, k):
-    return min(fixed.MAX_ROWS, int(np.ceil(echo.last_arrival(rows + 24, np.deg2rad(20.0), k) / 64.0)) * 64)
+def acquisition_length(rows, k, first_row=0):
+    last = echo.last_arrival(first_row + rows + 24, np.deg2rad(20.0), k)
+    return min(fixed.MAX_ROWS, int(np.ceil(last / 64.0)) * 64)
+
+
+def lowest_fnum(thetas, k):
+    """Smallest F-number the descriptor check accepts with these angles and k."""
+    window = hann_window()
+    for code in range(1, 256):
+        if fixed.band_span_ok(fixed.make_descriptor(thetas, k, code / 16.0, window)):
+            return code / 16.0
+    raise ValueError(f"no F-number is accepted at k = {k:g} with these angles")
 
 
 def contract_delay(phases, base, rx8):
@@ -158,13 +188,14 @@ class Analytic:
         return value
 
 
-def lateral_widths(image, targets, rows):
+def lateral_widths(image, targets, rows, first_row=0):
     """-6 dB lateral width (columns) of each point target from the envelope."""
     envelope = np.abs(hilbert(image, axis=0))
     level = 10.0 ** (-6.0 / 20.0)
     widths = []
     for x, z in zip(targets[0], targets[1]):
-        r0, r1 = max(0, int(z) - 6), min(rows, int(z) + 7)
+        row = int(z) - first_row
+        r0, r1 = max(0, row - 6), min(rows, row + 7)
         profile = envelope[r0:r1].max(axis=0)
         peak = int(round(x))
         half = profile[peak] * level
@@ -185,32 +216,42 @@ def lateral_widths(image, targets, rows):
 class Scene:
     """One scene, k and angle set: the RF, the reference image and its descriptor."""
 
-    def __init__(self, scene, k, thetas, rows):
+    def __init__(self, scene, k, thetas, rows, fnum=FNUM, first_row=0, to_record_end=False):
+        """With to_record_end, the scatterers reach down to the deepest row whose echo
+        still ends inside the record on every element; otherwise to 24 rows below
+        the image."""
         self.scene, self.k, self.thetas, self.rows = scene, k, thetas, rows
-        self.targets = echo.point_targets(rows) if scene == "point" else echo.speckle(rows)
-        self.length = acquisition_length(rows, k)
+        self.fnum, self.first_row = fnum, first_row
+        self.length = acquisition_length(rows, k, first_row)
+        steer = np.max(np.abs(thetas))
+        if scene == "point":
+            bottom = echo.deepest(self.length, steer, k, POINT_REACH) if to_record_end else None
+            self.targets = echo.point_targets(rows, first_row, bottom=bottom)
+        else:
+            bottom = echo.deepest(self.length, steer, k, SPECKLE_REACH) if to_record_end else None
+            self.targets = echo.speckle(rows, first_row=first_row, bottom=bottom)
         self.window = hann_window()
         self.rf = echo.acquire(self.targets, thetas, k, self.length)
 
-        grid = np.arange(rows)
+        grid = np.arange(first_row, first_row + rows)
         self.ref_acc, self.ref_power = reference.beamform(
-            self.rf, thetas, k, FNUM, self.window, grid, power=True)
+            self.rf, thetas, k, fnum, self.window, grid, power=True)
         self.shift = max(0, int(np.ceil(np.log2(np.abs(self.ref_acc).max() / OUTPUT_PEAK))))
-        self.desc = fixed.make_descriptor(thetas, k, FNUM, self.window, row_count=rows,
-                                          out_shift=self.shift)
+        self.desc = fixed.make_descriptor(thetas, k, fnum, self.window, first_row=first_row,
+                                          row_count=rows, out_shift=self.shift)
         self.reference = self.ref_acc / float(1 << self.shift)
         self.signal = np.sum(self.reference ** 2)
         self.gain = np.sum(self.ref_acc ** 2) / np.sum(self.ref_power)
         phase_counts = sorted({f.phases for f in (SHIPPED, FORMER) + COMPARED})
         self.delta = delay_samples(self.desc, k, thetas, grid, phase_counts)
         if scene == "point":
-            self.ref_widths = lateral_widths(self.reference, self.targets, rows)
+            self.ref_widths = lateral_widths(self.reference, self.targets, rows, first_row)
 
     def __str__(self):
         return f"{self.scene} k={self.k:g} {len(self.thetas)} angle{'s' if len(self.thetas) > 1 else ''}"
 
     def contract_delays(self, filt):
-        grid = np.arange(self.rows)
+        grid = np.arange(self.first_row, self.first_row + self.rows)
         rx8 = fixed.receive(self.desc.k, grid)
         delays = []
         for angle in range(len(self.thetas)):
@@ -223,13 +264,13 @@ class Scene:
 
     def model(self, interpolator, filt):
         """Float beamformer at the contract's delays, in output units."""
-        acc = reference.beamform(self.rf, self.thetas, self.k, FNUM, self.window, np.arange(self.rows),
+        acc = reference.beamform(self.rf, self.thetas, self.k, self.fnum, self.window, self.desc.rows(),
                                  interpolator=interpolator, delays=self.contract_delays(filt))
         return acc / float(1 << self.shift)
 
     def noise(self, coef, filt):
         """Predicted energy (output units) of rounding noise: 14-bit samples, then sums."""
-        rows = np.arange(self.rows)
+        rows = self.desc.rows()
         half = fixed.half_width(fixed.thresholds(self.desc.fnum, self.desc.k), rows)
         weight_sq = np.zeros((fixed.NUM_CHANNELS, self.rows))
         count = np.zeros((fixed.NUM_CHANNELS, self.rows))
@@ -250,6 +291,68 @@ class Scene:
         return samples, sums
 
 
+@dataclass(frozen=True)
+class Config:
+    """One configuration of the operating range: scene, k, angle set, F-number and rows."""
+
+    scene: str
+    k: float
+    angles: str
+    fnum: float = FNUM
+    rows: int = ROWS
+    first_row: int = 0
+    to_record_end: bool = False
+
+    @property
+    def thetas(self):
+        return ANGLE_SETS[self.angles]
+
+    @property
+    def name(self):
+        name = f"{self.scene}_k{self.k:g}_{self.angles}"
+        if self.fnum != FNUM:
+            name += f"_f{self.fnum:g}"
+        if self.rows != ROWS:
+            name += f"_r{self.rows}"
+        if self.first_row:
+            name += f"_from{self.first_row}"
+        return name + ("_end" if self.to_record_end else "")
+
+    def build(self):
+        return Scene(self.scene, self.k, self.thetas, self.rows, self.fnum, self.first_row,
+                     self.to_record_end)
+
+
+def range_configs():
+    """The operating range that make accuracy checks: every angle set, F-number bound and k."""
+    configs = []
+    for k in (4.0, 8.0):
+        for scene in ("point", "speckle"):
+            configs += [Config(scene, k, angles) for angles in ("a8", "a1", "a1p10", "a1m20", "a8n")]
+            for angles in ("a1", "a8"):
+                configs.append(Config(scene, k, angles, fnum=lowest_fnum(ANGLE_SETS[angles], k)))
+                configs.append(Config(scene, k, angles, fnum=FNUM_MAX, first_row=DEEP_FIRST_ROW))
+            configs += [Config(scene, k, "a1", fnum=fnum) for fnum in (1.5, 2.0)]
+    return configs
+
+
+def large_configs():
+    """The largest configurations, run by make accuracy-large.
+
+    The 4,096-row scenes fill the longest acquisition. Their point targets and one
+    speckle field reach down to the deepest rows whose echoes the record holds
+    whole. The other speckle field goes on below the record's end, as tissue does,
+    so its echoes are cut off there.
+    """
+    configs = []
+    for k in (4.0, 8.0):
+        configs += [Config(scene, k, "a32") for scene in ("point", "speckle")]
+        configs += [Config(scene, k, "a1", rows=LARGE_ROWS, to_record_end=True)
+                    for scene in ("point", "speckle")]
+        configs.append(Config("speckle", k, "a1", rows=LARGE_ROWS))
+    return configs
+
+
 class Measurement:
     """The integer model of one filter on one scene."""
 
@@ -259,7 +362,20 @@ class Measurement:
         result = fixed.beamform(scene.rf, scene.desc, coef, eq, filt=filt)
         self.pixels = result["pixels"]
         self.saturated = result["capture_saturated"] + result["output_saturated"]
-        self.ratio = db(scene.signal / np.sum((self.pixels - scene.reference) ** 2))
+        error_rows = np.sum((self.pixels - scene.reference) ** 2, axis=1)
+        self.ratio = db(scene.signal / np.sum(error_rows))
+
+        # The 32-row band with the lowest ratio, to show where a miss comes from. Bands
+        # with less than a tenth of the mean signal are left out, because the gaps
+        # between point targets hold almost none.
+        signal_rows = np.sum(scene.reference ** 2, axis=1)
+        self.error_rows, self.signal_rows = error_rows, signal_rows
+        floor = 0.1 * BAND * signal_rows.mean()
+        bands = [(db(signal_rows[r:r + BAND].sum() / error_rows[r:r + BAND].sum()), r)
+                 for r in range(0, scene.rows, BAND)
+                 if error_rows[r:r + BAND].sum() > 0 and signal_rows[r:r + BAND].sum() >= floor]
+        self.worst_band, first = min(bands) if bands else (np.inf, 0)
+        self.worst_rows = (scene.first_row + first, scene.first_row + min(first + BAND, scene.rows) - 1)
 
         common, channel = filtered_errors(filt.expand(coef) / 1024.0, eq / 1024.0,
                                           scene.delta[f"total{filt.phases}"],
@@ -270,7 +386,8 @@ class Measurement:
 
         self.width_diff = None
         if scene.scene == "point":
-            self.widths = lateral_widths(self.pixels.astype(float), scene.targets, scene.rows)
+            self.widths = lateral_widths(self.pixels.astype(float), scene.targets, scene.rows,
+                                         scene.first_row)
             diff = np.abs(self.widths / scene.ref_widths - 1.0)
             self.width_diff = np.max(diff) if np.all(np.isfinite(diff)) else np.nan
             self.worst = int(np.nanargmax(diff)) if np.any(np.isfinite(diff)) else 0
@@ -340,29 +457,21 @@ def verdict(misses, failures, passed):
     return 3 if misses else 0
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--rows", type=int, default=ROWS)
-    parser.add_argument("--coef", default=coefgen.DEFAULT_PATH, help="coefficient file to evaluate")
-    args = parser.parse_args()
-    start = time.time()
-    failures = []
-    misses = []
-    notes = []
-    w, weight = coefgen.band()
+def compare_filters(rows, coef, eq, table_float, c_float):
+    """The error terms and the other filters on the k = 4 and k = 8 scenes at F = 1.
 
-    # Coefficients of every filter
-    same, table_float, c_float = check_coefficients()
-    if not same:
-        failures.append(f"{coefgen.CASE} differs from what {coefgen.COMMAND} writes")
-    coef, eq = coefgen.read(args.coef)
+    Prints its tables and returns the notes on the other filters and the shipped
+    filter's measurements by configuration name.
+    """
+    w, weight = coefgen.band()
+    notes = []
     filters = [(SHIPPED, coef, eq)]
     for filt in COMPARED + (FORMER,):
         filters.append((filt, *coefgen.generate(filt=filt)))
 
     # Measured runs
     coarse, coarse_weight = coefgen.band(128)
-    scenes = [Scene(scene, k, thetas, args.rows) for scene, k, thetas in CONFIGS]
+    scenes = [Scene(scene, k, thetas, rows) for scene, k, thetas in CONFIGS]
     measured = {filt: [Measurement(s, filt, c, e, coarse, coarse_weight) for s in scenes]
                 for filt, c, e in filters}
     main_scenes = {s.scene: s for s in scenes[:2]}
@@ -443,7 +552,7 @@ def main():
                            fmt(db(s.signal / (samples + sums)))])
         split_rows.append([name, "fixed against reference", fmt(m.ratio), fmt(m.predicted)])
 
-    # Every configuration and filter
+    # Every filter on the comparison scenes; the shipped one is judged with the range
     config_rows = []
     for filt, _, _ in filters:
         for m in measured[filt]:
@@ -452,28 +561,17 @@ def main():
             config_rows.append([str(filt), s.scene, f"{s.k:g}", len(s.thetas), s.length, s.shift,
                                 fmt(db(s.gain)), fmt(m.predicted), fmt(m.ratio), width, width_diff,
                                 m.saturated])
-            problems = []
-            if m.width_diff is not None and not m.width_diff <= WIDTH_TOLERANCE:
-                problems.append(f"width differs by {width_diff}%")
-            if m.saturated:
-                problems.append("saturated samples or pixels")
-            below = m.ratio < TARGET_DB
             if filt == SHIPPED:
-                failures += [f"{s}: {p}" for p in problems]
-                if below:
-                    misses.append(f"{s}: {m.ratio:.1f} dB is below {TARGET_DB:g} dB")
-            else:
-                notes += [f"{filt} {s}: {p}" for p in problems]
-                if below and filt in COMPARED:
-                    notes.append(f"{filt} {s}: {m.ratio:.1f} dB is below {TARGET_DB:g} dB")
+                continue
+            if m.width_diff is not None and not m.width_diff <= WIDTH_TOLERANCE:
+                notes.append(f"{filt} {s}: width differs by {width_diff}%")
+            if m.saturated:
+                notes.append(f"{filt} {s}: saturated samples or pixels")
+            if m.ratio < TARGET_DB and filt in COMPARED:
+                notes.append(f"{filt} {s}: {m.ratio:.1f} dB is below {TARGET_DB:g} dB")
 
-    check_db = analytic_check(args.rows)
+    check_db = analytic_check(rows)
 
-    print(f"Grid 128 columns x {args.rows} rows, F = {FNUM:g}, Hann window, "
-          f"{echo.CENTER / 1e6:g} MHz pulse at {echo.BANDWIDTH:.0%} bandwidth, {echo.FS / 1e6:g} MSPS")
-    print(f"{SHIPPED} filter: {os.path.relpath(args.coef, coefgen.ROOT)}, equalizer "
-          f"{' '.join(str(int(v)) for v in eq)}. {coefgen.CASE} "
-          f"{'matches' if same else 'DIFFERS from'} its generator.")
     for filt, _, e in filters[1:]:
         print(f"{filt} filter: designed in this run, equalizer {' '.join(str(int(v)) for v in e)}.")
     print(f"Reference against the exact continuous echo (point targets, k = 4, 1 angle): {check_db:.1f} dB")
@@ -485,7 +583,8 @@ def main():
     print(f"Measured split, {SHIPPED} filter, k = 4, 8 angles (dB)")
     print(table(["scene", "step", "measured", "predicted"], split_rows))
     print()
-    print("Fixed point against the reference (dB). G is the coherence gain of the image.")
+    print(f"Fixed point against the reference, F = {FNUM:g}, {rows} rows (dB). G is the coherence gain "
+          f"of the image.")
     print(table(["filter", "scene", "k", "angles", "L", "shift", "G", "predicted", "measured",
                  "width ref/fixed", "width diff %", "saturated"], config_rows))
     print()
@@ -498,7 +597,110 @@ def main():
         widths = [m.width_diff for m in measured[filt] if m.width_diff is not None]
         print(f"{filt}: {min(ratios):.1f} to {max(ratios):.1f} dB, widths within {100 * max(widths):.2f}%")
     print()
-    print(f"Run time {time.time() - start:.0f} s")
+
+    shipped = {}
+    for (scene, k, thetas), m in zip(CONFIGS, measured[SHIPPED]):
+        angles = "a8" if thetas is EIGHT_ANGLES else "a1"
+        shipped[Config(scene, k, angles, rows=rows).name] = m
+    return notes, shipped
+
+
+def judge(config, m):
+    """Failures and miss of one configuration of the shipped filter."""
+    failures = []
+    s = m.scene
+    if not fixed.band_span_ok(s.desc):
+        failures.append(f"{config.name}: the descriptor check would refuse this ensemble")
+    if s.first_row + s.rows > fixed.MAX_ROWS:
+        failures.append(f"{config.name}: rows past {fixed.MAX_ROWS}")
+    if m.width_diff is not None and not m.width_diff <= WIDTH_TOLERANCE:
+        failures.append(f"{config.name}: width differs by {m.width_text()[1]}%")
+    if m.saturated:
+        failures.append(f"{config.name}: saturated samples or pixels")
+    miss = None
+    if not m.ratio >= TARGET_DB:
+        miss = f"{config.name}: {m.ratio:.1f} dB is below {TARGET_DB:g} dB"
+    return failures, miss
+
+
+def tail_text(m):
+    """Where the error of a missed image sits: without its last rows, and row by row."""
+    first = m.scene.first_row
+    without = ", ".join(f"{db(m.signal_rows[:-n].sum() / m.error_rows[:-n].sum()):.1f} dB without the last {n}"
+                        for n in (3, 8, 32))
+    last = ", ".join(f"{first + r} {db(m.signal_rows[r] / m.error_rows[r]):.1f}"
+                     for r in range(m.scene.rows - 8, m.scene.rows))
+    return f"{without} rows. Last rows (dB): {last}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--rows", type=int, default=ROWS, help="rows of the images that start at row 0")
+    parser.add_argument("--coef", default=coefgen.DEFAULT_PATH, help="coefficient file to evaluate")
+    parser.add_argument("--set", choices=("range", "large", "all"), default="range",
+                        help="range: the filter comparison and the operating range (make accuracy); "
+                             "large: 32 angles and 4,096 rows (make accuracy-large); all: both")
+    args = parser.parse_args()
+    start, start_cpu = time.time(), time.process_time()
+    failures = []
+    misses = []
+    notes = []
+
+    same, table_float, c_float = check_coefficients()
+    if not same:
+        failures.append(f"{coefgen.CASE} differs from what {coefgen.COMMAND} writes")
+    coef, eq = coefgen.read(args.coef)
+
+    print(f"Grid 128 columns, Hann window, "
+          f"{echo.CENTER / 1e6:g} MHz pulse at {echo.BANDWIDTH:.0%} bandwidth, {echo.FS / 1e6:g} MSPS")
+    print(f"{SHIPPED} filter: {os.path.relpath(args.coef, coefgen.ROOT)}, equalizer "
+          f"{' '.join(str(int(v)) for v in eq)}. {coefgen.CASE} "
+          f"{'matches' if same else 'DIFFERS from'} its generator.")
+
+    configs = []
+    done = {}
+    if args.set in ("range", "all"):
+        notes, done = compare_filters(args.rows, coef, eq, table_float, c_float)
+        configs += range_configs()
+    if args.set in ("large", "all"):
+        configs += large_configs()
+    configs = [replace(c, rows=args.rows) if c.rows == ROWS and not c.first_row else c for c in configs]
+
+    # Every configuration of the range, shipped filter
+    coarse, coarse_weight = coefgen.band(128)
+    range_rows = []
+    ratios = []
+    for config in configs:
+        m = done.get(config.name)
+        if m is None:
+            m = Measurement(config.build(), SHIPPED, coef, eq, coarse, coarse_weight)
+        s = m.scene
+        problems, miss = judge(config, m)
+        failures += problems
+        if miss:
+            misses.append(miss)
+            notes.append(f"{config.name}: " + tail_text(m))
+        ratios.append((m.ratio, config.name))
+        width, width_diff = m.width_text()
+        result = "FAIL" if problems else ("MISS" if miss else "pass")
+        range_rows.append([config.name, s.scene, f"{s.k:g}", len(s.thetas), config.angles, f"{s.fnum:g}",
+                           f"{s.first_row}-{s.first_row + s.rows - 1}", s.length, s.shift, fmt(db(s.gain)),
+                           fmt(m.predicted), fmt(m.ratio), fmt(m.ratio - TARGET_DB, 2),
+                           f"{m.worst_rows[0]}-{m.worst_rows[1]} {fmt(m.worst_band)}",
+                           width, width_diff, m.saturated, result])
+
+    angle_text = ", ".join(f"{name} {len(thetas)} from {np.rad2deg(thetas[0]):+g} to {np.rad2deg(thetas[-1]):+g}"
+                           if len(thetas) > 1 else f"{name} {np.rad2deg(thetas[0]):+g}"
+                           for name, thetas in ANGLE_SETS.items())
+    print(f"Operating range, {SHIPPED} filter (dB). Angle sets (degrees): {angle_text}.")
+    print("Margin is measured minus the target. Worst rows: the 32-row band with the lowest ratio.")
+    print(table(["configuration", "scene", "k", "angles", "set", "F", "rows", "L", "shift", "G", "predicted",
+                 "measured", "margin", "worst rows", "width ref/fixed", "width diff %", "saturated",
+                 "result"], range_rows))
+    worst, name = min(ratios)
+    print(f"{len(configs)} configurations, worst {name} at {worst:.2f} dB, margin {worst - TARGET_DB:+.2f} dB")
+    print()
+    print(f"Run time {time.time() - start:.0f} s, CPU time {time.process_time() - start_cpu:.0f} s")
 
     for note in notes:
         print("NOTE:", note)

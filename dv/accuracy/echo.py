@@ -81,19 +81,45 @@ def last_arrival(z_max, theta_max, k):
     return tx + rx + PULSE_HALF + 2
 
 
-def point_targets(rows):
-    """A 3 x 3 grid of unit targets at element positions, clear of row 0."""
-    lateral = [24.0, 64.0, 104.0]
-    depth = [round(rows * f) for f in (0.22, 0.52, 0.82)]
+POINT_DEPTHS = (0.22, 0.52, 0.82)
+POINT_COLUMNS = (24.0, 64.0, 104.0)
+
+
+def point_targets(rows, first_row=0, depths=POINT_DEPTHS, bottom=None):
+    """A grid of unit targets at element positions, at fractions `depths` of the image.
+
+    `bottom`, when given, adds a row of targets at that depth.
+    """
+    lateral = list(POINT_COLUMNS)
+    depth = [first_row + round(rows * f) for f in depths]
+    if bottom is not None:
+        depth.append(int(np.floor(bottom)))
     x, z = np.meshgrid(lateral, depth)
     return x.ravel(), z.ravel().astype(float), np.ones(x.size)
 
 
-def speckle(rows, density=0.06, seed=1):
-    """Uniform random scatterers with Gaussian amplitudes over the image."""
+SPECKLE_LEFT, SPECKLE_RIGHT = -8.0, NUM_ELEMENTS + 7.0
+
+
+def deepest(length, theta_max, k, reach):
+    """Deepest row (round-trip samples) whose echo on an element `reach` columns away,
+    at steering up to theta_max, ends inside a record of `length` samples."""
+    end = length - 1 - PULSE_HALF - 2 - reach * k * abs(np.sin(theta_max))
+    lateral = reach * k
+    return (end * end - lateral * lateral) / end
+
+
+def speckle(rows, density=0.06, seed=1, first_row=0, bottom=None):
+    """Uniform random scatterers with Gaussian amplitudes over the image.
+
+    An image that starts below row 0 also gets scatterers up to 48 rows above it,
+    whose echoes reach its top rows through the outer elements. `bottom`, when
+    given, is the depth of the deepest scatterers.
+    """
     rng = np.random.default_rng(seed)
-    x_lo, x_hi = -8.0, NUM_ELEMENTS + 7.0
-    z_lo, z_hi = 16.0, rows + 24.0
+    x_lo, x_hi = SPECKLE_LEFT, SPECKLE_RIGHT
+    z_lo = 16.0 if first_row == 0 else first_row - 48.0
+    z_hi = first_row + rows + 24.0 if bottom is None else bottom
     count = int(density * (x_hi - x_lo) * (z_hi - z_lo))
     x = rng.uniform(x_lo, x_hi, count)
     z = rng.uniform(z_lo, z_hi, count)

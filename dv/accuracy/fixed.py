@@ -105,6 +105,24 @@ def make_descriptor(thetas, k, fnum, window, **kwargs):
                       window=[int(w) for w in window], **kwargs)
 
 
+# Descriptor check: band span
+
+DEPTHS = 8
+SPAN_ROWS = 512
+
+
+def tx_rows(desc):
+    """TX_ROWS: the largest transmit spread of a band over its angles, in whole rows."""
+    spread = max((DEPTHS - 1) * c + (NUM_CHANNELS - 1) * abs(slope(desc.k, s))
+                 for s, c in zip(desc.sin, desc.cos))
+    return -(-spread >> 23)
+
+
+def band_span_ok(desc):
+    rows = tx_rows(desc)
+    return rows + 16 <= SPAN_ROWS and desc.k <= (SPAN_ROWS - 16 - rows) * desc.fnum * 32
+
+
 # Per-ensemble tables
 
 def thresholds(fnum, k):

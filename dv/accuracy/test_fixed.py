@@ -389,3 +389,32 @@ def test_phase_selects_set():
     assert np.all(sums[:, 0] == 1)
     assert sums[64, 1] == 63
     assert sums[0, 1] == 32
+
+
+# Descriptor check: band span
+
+def test_band_span_straight():
+    # 7 C = 7 * 2^22 is 3.5 rows, so TX_ROWS = 4 and K <= 492 * 32 * FNUM = 15,744 FNUM
+    desc = descriptor(fnum=1)
+    assert fixed.tx_rows(desc) == 4
+    assert not fixed.band_span_ok(desc)
+    assert fixed.band_span_ok(descriptor(fnum=2))
+
+
+def test_band_span_steered_k8():
+    # 20 degrees: sin 1,434,536 and cos 3,941,357. S = 16 sin = 22,952,576, so
+    # 127 S + 7 C = 2,942,566,651 is 350.8 rows and TX_ROWS = 351. Then K = 32,768
+    # needs 145 * 32 * FNUM >= 32,768, FNUM 8 (F = 0.5) and not 7.
+    for sin in (1434536, -1434536):
+        desc = descriptor(sin=[sin], cos=[3941357], k=2 * K4, fnum=7)
+        assert fixed.tx_rows(desc) == 351
+        assert not fixed.band_span_ok(desc)
+        desc.fnum = 8
+        assert fixed.band_span_ok(desc)
+
+
+def test_band_span_too_wide():
+    # k = 16 at 30 degrees spreads 127 * 8 = 1,016 rows, past the 496 of any F-number
+    desc = descriptor(sin=[1 << 21], cos=[3632374], k=0xFFFF, fnum=255)
+    assert fixed.tx_rows(desc) > 496
+    assert not fixed.band_span_ok(desc)
