@@ -12,18 +12,25 @@ point-target lateral -6 dB widths within 5% of the reference.
 The datapath interpolates with 6 taps and 64 phases, which departs from the 4-tap,
 16-phase filter of the requirements. With the 4-tap, 16-phase filter the image
 reaches only 29.9 to 33.4 dB, and with 6 taps and 64 phases it reaches 40.4 to
-43.2 dB in every configuration we measure (see the tables under Results and Choice
-of the filter).
+43.2 dB in the eight configurations of the comparison (see the tables under Results
+and Choice of the filter). Over the operating range it reaches 40.0 to 46.2 dB, and
+the worst configuration (speckle at ``k`` = 8 with one angle at +10 degrees) keeps
+0.01 dB. Images whose last rows need echoes cut off by the end of the record miss
+40 dB (see Operating range).
 
 ``make accuracy`` runs the test cases in ``dv/accuracy`` (among them the
 hand-worked cases of the integer model, ``test_fixed.py``) and then
-``python3 dv/accuracy/budget.py``, which prints every figure below. The budget
-exits with code 3 when an image of the 6 x 64 filter misses 40 dB, and with 1 when a
-width moves by more than 5%, a sample or pixel saturates, an intermediate leaves its
-format, or the committed coefficient file differs from what its generator writes.
-The other filters are measured for comparison, and their ratios never fail the run.
-The budget takes about 45 s on one core, and the whole target about 60 s. With the
-distribution's NumPy and SciPy packages they take about 90 s and two minutes.
+``python3 dv/accuracy/budget.py``, which prints every figure below except those of
+the ten largest configurations. ``make accuracy-large`` runs those (32 angles and
+4,096 rows) with ``budget.py --set large``, and it is not in CI. The budget exits
+with code 3 when an image of the 6 x 64 filter misses 40 dB, and with 1 when a
+width moves by more than 5% or cannot be measured, a sample or pixel saturates, an
+intermediate leaves its format, the descriptor check would refuse a configuration,
+or the committed coefficient file differs from what its generator writes. The other
+filters are measured for comparison, and their ratios never fail the run. With
+Debian's NumPy 2.2 and SciPy 1.15 on one core of the shared build machine, the
+budget took 336 s of CPU time and its test cases 44 s, and ``make accuracy-large``
+took 252 s. The budget prints both times at the end of its run.
 
 Models
 ------
@@ -52,6 +59,18 @@ agrees with beamforming the exact continuous echo, 69.7 dB. The aperture is the
 continuous rule ``|d| 4 F k <= r`` capped at offsets -32 to 31, and the window
 index is ``floor(32 (2u + 1) / (2M + 1))`` in floating point. Each contribution is
 weighted by ``w / 512`` so that the reference has the scale of the datapath.
+
+The operating range adds scenes of the same two kinds. An image at the largest
+F-number starts at row 3,072, because from row 0 its aperture has at most two
+elements a side at ``k`` = 4 and one at ``k`` = 8, too few for a lateral width. Its
+speckle field starts 48 rows above the image, whose top rows receive those echoes
+through the outer elements. The 4,096-row scenes use the longest acquisition,
+4,096 samples. In those named with ``_end`` the scatterers reach down to the
+deepest row whose echo still ends inside the record on every element (row 4,008 at
+``k`` = 4 and 3,794 at ``k`` = 8 for speckle), and a fourth row of point targets
+sits at the deepest such row for columns 24 to 104 (4,037 and 3,910). In the other
+one the speckle goes on 24 rows below the image, as tissue goes on below a real
+record, so the record ends in the middle of echoes.
 
 The integer model (``fixed.py``) follows the numeric contract step by step in
 int64 NumPy, including the capture offset, mask and equalizer. It checks every
@@ -99,17 +118,24 @@ A focused point seen through 64 equal weights has ``G`` = 64. Plane-wave images
 are far from that, because each channel's echo also lands on an arc of pixels away
 from the scatterer, where the channels do not add coherently, and in speckle every
 pixel collects such arcs. We measure ``G`` between 0.98 and 1.07 for one angle and
-between 1.4 and 2.6 for eight angles. So the per-channel error does not average
-over the 64 channels of the aperture, and a one-angle image needs about 40 dB per
-channel. For example, rounding the delay to 1/16 sample costs 30.8 dB per channel.
-At ``G`` = 64 that would be 49 dB, but at the measured ``G`` = 2.3 it is 34.5 dB,
-and this term alone kept the 4-tap, 16-phase datapath below 35 dB.
+between 1.4 and 2.6 for eight angles at ``F`` = 1. Over the operating range it
+reaches 3.5 with one angle deep in the image at ``k`` = 4 and 8.5 with 32 angles,
+and eight angles at the largest F-number at ``k`` = 8 give only 1.05. So the
+per-channel error does not average over the 64 channels of the aperture, and a
+one-angle image needs about 40 dB per channel. For example, rounding the delay to
+1/16 sample costs 30.8 dB per channel. At ``G`` = 64 that would be 49 dB, but at
+the measured ``G`` = 2.3 it is 34.5 dB, and this term alone kept the 4-tap,
+16-phase datapath below 35 dB.
 
 The budget predicts every image from this formula, with the filter read at the
 phases and delay errors that the contract produces for sampled pixels of the image,
 plus the integer rounding. The prediction is within 0.4 dB of the measurement in
-every configuration and for every filter, so the budget below can be read term by
-term.
+every configuration of the comparison and for every filter, so the budget below can
+be read term by term. Over the operating range it is less close. The measurement
+falls up to 1.9 dB short of it at the largest F-number at ``k`` = 4 and 0.9 dB in
+the 4,096-row scenes at ``k`` = 4, and beats it by up to 0.7 dB with one angle at
+``k`` = 8 and F-numbers of 1.5 and above. The scenes whose record is cut off fall
+2.7 and 4.5 dB short.
 
 Budget
 ------
@@ -375,6 +401,118 @@ and speckle, eight angles and one at ``k`` = 4, eight angles at ``k`` = 8) gave 
 same images as the NumPy and C++ models bit for bit, so the same figures: 40.5 to
 43.2 dB, with widths within 0.25% of the reference.
 
+Operating range
+---------------
+
+The requirement holds for every use of the block within its range, so the budget
+also measures the shipped filter over it. Every image below is measured against
+the reference as under Results, with an output shift chosen as there. The lowest
+F-number is the smallest that the descriptor's band-span check accepts for that
+``k`` and angle set (2/16 at ``k`` = 4, 3/16 at ``k`` = 8 with one angle and 8/16
+at ``k`` = 8 with angles up to 20 degrees), and the largest is the field's 255/16.
+A single angle is taken at 0, +10 and -20 degrees, because the sine's sign moves
+the transmit reference column. The configuration name gives the scene, ``k``, the
+angle set and any F-number, row count or first row that differs from 1, 512 and 0.
+``G`` is the coherence gain, and the width change is that of the target that
+differs most. Nothing saturated in any run.
+
+``make accuracy`` measures these 44 configurations:
+
+===============================  ================  =======  ============  ======  =============  ===========  ============
+Configuration                    Angles (degrees)  F        Rows          G (dB)  Measured (dB)  Margin (dB)  Width change
+===============================  ================  =======  ============  ======  =============  ===========  ============
+point_k4_a8                      8, -20 to +20     1        0 to 511      4.1     43.2           3.19         0.09%
+point_k4_a1                      0                 1        0 to 511      0.2     40.5           0.51         0.25%
+point_k4_a1p10                   +10               1        0 to 511      0.2     40.2           0.21         0.25%
+point_k4_a1m20                   -20               1        0 to 511      0.3     40.3           0.28         0.29%
+point_k4_a8n                     8, -10 to +10     1        0 to 511      4.7     43.6           3.61         0.12%
+point_k4_a1_f0.125               0                 0.125    0 to 511      0.4     40.5           0.53         0.19%
+point_k4_a1_f15.9375_from3072    0                 15.9375  3072 to 3583  5.4     42.9           2.86         0.48%
+point_k4_a8_f0.125               8, -20 to +20     0.125    0 to 511      6.0     44.3           4.29         0.06%
+point_k4_a8_f15.9375_from3072    8, -20 to +20     15.9375  3072 to 3583  5.6     42.5           2.46         0.20%
+point_k4_a1_f1.5                 0                 1.5      0 to 511      0.3     40.8           0.82         0.16%
+point_k4_a1_f2                   0                 2        0 to 511      0.4     41.0           0.99         0.23%
+speckle_k4_a8                    8, -20 to +20     1        0 to 511      3.7     43.0           3.05         -
+speckle_k4_a1                    0                 1        0 to 511      0.3     40.6           0.64         -
+speckle_k4_a1p10                 +10               1        0 to 511      0.4     40.4           0.38         -
+speckle_k4_a1m20                 -20               1        0 to 511      0.3     40.4           0.37         -
+speckle_k4_a8n                   8, -10 to +10     1        0 to 511      4.8     43.8           3.83         -
+speckle_k4_a1_f0.125             0                 0.125    0 to 511      -0.0    40.3           0.28         -
+speckle_k4_a1_f15.9375_from3072  0                 15.9375  3072 to 3583  4.7     42.2           2.18         -
+speckle_k4_a8_f0.125             8, -20 to +20     0.125    0 to 511      4.1     43.4           3.35         -
+speckle_k4_a8_f15.9375_from3072  8, -20 to +20     15.9375  3072 to 3583  4.8     42.4           2.36         -
+speckle_k4_a1_f1.5               0                 1.5      0 to 511      0.5     40.9           0.92         -
+speckle_k4_a1_f2                 0                 2        0 to 511      0.6     41.1           1.12         -
+point_k8_a8                      8, -20 to +20     1        0 to 511      3.5     42.7           2.74         0.07%
+point_k8_a1                      0                 1        0 to 511      0.2     40.6           0.60         0.16%
+point_k8_a1p10                   +10               1        0 to 511      0.1     40.1           0.07         0.24%
+point_k8_a1m20                   -20               1        0 to 511      0.1     40.1           0.13         0.22%
+point_k8_a8n                     8, -10 to +10     1        0 to 511      3.2     42.6           2.63         0.04%
+point_k8_a1_f0.1875              0                 0.1875   0 to 511      1.3     41.3           1.31         0.13%
+point_k8_a1_f15.9375_from3072    0                 15.9375  3072 to 3583  0.1     40.7           0.68         0.18%
+point_k8_a8_f0.5                 8, -20 to +20     0.5      0 to 511      5.2     43.8           3.81         0.05%
+point_k8_a8_f15.9375_from3072    8, -20 to +20     15.9375  3072 to 3583  1.2     40.6           0.57         0.19%
+point_k8_a1_f1.5                 0                 1.5      0 to 511      0.1     40.7           0.70         0.42%
+point_k8_a1_f2                   0                 2        0 to 511      0.1     41.0           0.95         0.37%
+speckle_k8_a8                    8, -20 to +20     1        0 to 511      1.6     41.4           1.37         -
+speckle_k8_a1                    0                 1        0 to 511      -0.1    40.4           0.40         -
+speckle_k8_a1p10                 +10               1        0 to 511      -0.0    40.0           0.01         -
+speckle_k8_a1m20                 -20               1        0 to 511      -0.1    40.1           0.08         -
+speckle_k8_a8n                   8, -10 to +10     1        0 to 511      2.1     41.8           1.83         -
+speckle_k8_a1_f0.1875            0                 0.1875   0 to 511      -0.1    40.1           0.14         -
+speckle_k8_a1_f15.9375_from3072  0                 15.9375  3072 to 3583  0.0     41.0           1.00         -
+speckle_k8_a8_f0.5               8, -20 to +20     0.5      0 to 511      2.3     42.0           1.95         -
+speckle_k8_a8_f15.9375_from3072  8, -20 to +20     15.9375  3072 to 3583  0.2     40.1           0.08         -
+speckle_k8_a1_f1.5               0                 1.5      0 to 511      -0.1    40.6           0.55         -
+speckle_k8_a1_f2                 0                 2        0 to 511      -0.1    40.7           0.72         -
+===============================  ================  =======  ============  ======  =============  ===========  ============
+
+The worst of them is speckle at ``k`` = 8 with one angle at +10 degrees, at
+40.01 dB, so the margin over the range is 0.01 dB. Every image of one angle from
+row 0 keeps less than 1.4 dB, and so do those at the largest F-number at ``k`` = 8,
+whose aperture is at most 15 elements wide. Compounding raises the ratio through
+``G``, as the budget predicts. Widths stay within 0.48% of the reference.
+
+``make accuracy-large`` measures these ten:
+
+=======================  ================  =  =========  ======  =============  ===========  ============
+Configuration            Angles (degrees)  F  Rows       G (dB)  Measured (dB)  Margin (dB)  Width change
+=======================  ================  =  =========  ======  =============  ===========  ============
+point_k4_a32             32, -20 to +20    1  0 to 511   9.3     46.1           6.14         0.10%
+speckle_k4_a32           32, -20 to +20    1  0 to 511   8.7     46.2           6.19         -
+point_k4_a1_r4096_end    0                 1  0 to 4095  4.6     43.0           2.97         0.42%
+speckle_k4_a1_r4096_end  0                 1  0 to 4095  3.0     41.8           1.82         -
+speckle_k4_a1_r4096      0                 1  0 to 4095  3.0     38.2           -1.78        -
+point_k8_a32             32, -20 to +20    1  0 to 511   7.4     45.2           5.22         0.03%
+speckle_k8_a32           32, -20 to +20    1  0 to 511   4.9     43.9           3.88         -
+point_k8_a1_r4096_end    0                 1  0 to 4095  0.2     40.5           0.46         0.17%
+speckle_k8_a1_r4096_end  0                 1  0 to 4095  -0.0    40.3           0.26         -
+speckle_k8_a1_r4096      0                 1  0 to 4095  0.1     37.6           -2.38        -
+=======================  ================  =  =========  ======  =============  ===========  ============
+
+With 32 angles the images reach 43.9 to 46.2 dB. The 4,096-row scenes whose
+echoes end inside the record reach 40.3 to 43.0 dB, down to targets at row 4,037.
+
+The two speckle scenes whose record is cut off miss 40 dB, at 38.2 dB (``k`` = 4)
+and 37.6 dB (``k`` = 8). Their error sits in the last rows of the image, and the
+budget prints where. Their worst 32-row band is rows 4,064 to 4,095, at 21.5 and
+20.0 dB. Row by row the ratio is 34 and 25 dB at row 4,088 and falls to 3.4 and
+4.3 dB at row 4,095. Left out of the image-wide sum, the last 3 rows raise the
+ratio to 41.6 dB at ``k`` = 4, and the last 8 rows to 40.3 dB at ``k`` = 8. Near the
+end of the record the equalizer and the filter read zeros for the samples past
+``L``, as the contract says, and their product is no longer the flat response they
+were designed for together. We expect any image as deep as its record (for example
+2,560 rows of a 2,560-sample acquisition) to lose its last rows in the same way,
+although only the 4,096-row case was run. No coefficient set can fill the missing
+samples. We tried coefficients designed for ``G`` = 1, the lowest coherence gain
+of the range (``coefgen.py --channels 1``, equalizer 1222, -519, 99), whose
+one-channel error is 0.01 dB below that of the shipped set. Over all 54
+configurations (``budget.py --set all --coef`` with that file) they moved the ratio
+by -0.09 to +0.35 dB, raised the worst margin within the range from 0.01 to 0.03 dB
+and gave 38.5 and 37.8 dB on the two cut-off scenes. That is too little to change
+the shipped file, so it stays the design for ``G`` = 2. The two misses stand, and
+``make accuracy-large`` exits with code 3.
+
 Choice of the filter
 --------------------
 
@@ -459,15 +597,17 @@ float design at 36.0 dB per channel (table below). Nothing saturated with any
 filter, and the widths changed by at most 0.81% (4 x 16), 0.16% (8 x 64) and 0.24%
 (6 x 128).
 
-All three larger filters meet 40 dB in every configuration, and we ship the
-smallest of them. 6 x 64 keeps 0.4 dB in the worst case (speckle at ``k`` = 8 with
-one angle), 8 x 64 keeps 1.8 dB and 6 x 128 keeps 2.4 dB. Against 8 x 64 it needs
-six multiplies per contribution instead of eight and stores 198 coefficients instead
-of 264. Against 6 x 128 it stores 33 sets instead of 65 and has one phase bit
-fewer. The smaller sizes fall short already in the float design of the next table,
-which leaves out most delay terms. 6 x 32, 4 x 64 and 8 x 32 reach only 36.2, 36.0
-and 36.6 dB per channel, and a one-angle image (``G`` near 1) gets about the
-per-channel figure. These smaller sizes were not run through the integer model.
+All three larger filters meet 40 dB in every configuration of the comparison, and
+we ship the smallest of them. On these scenes 6 x 64 keeps 0.4 dB in the worst case
+(speckle at ``k`` = 8 with one angle), 8 x 64 keeps 1.8 dB and 6 x 128 keeps 2.4 dB.
+Over the operating range 6 x 64 keeps 0.01 dB, and the larger filters were not run
+there. Against 8 x 64 it needs six multiplies per contribution instead of eight and
+stores 198 coefficients instead of 264. Against 6 x 128 it stores 33 sets instead
+of 65 and has one phase bit fewer. The smaller sizes fall short already in the
+float design of the next table, which leaves out most delay terms. 6 x 32, 4 x 64
+and 8 x 32 reach only 36.2, 36.0 and 36.6 dB per channel, and a one-angle image
+(``G`` near 1) gets about the per-channel figure. These smaller sizes were not run
+through the integer model.
 
 ``python3 dv/accuracy/coefgen.py --sizes`` designs other filter sizes with the same
 method and gives their float figures, which leave out the delay terms other than

@@ -19,9 +19,9 @@ import fixed
 ONE = 1024  # Q1.10
 COEF_MIN, COEF_MAX = -2048, 2047
 # The design weighs the common error against one channel's error as an image
-# with this coherence gain would. Plane-wave images measure 1 to 2.6 (budget.py
-# prints it), far below the 64 of a focused point, so one channel's error counts
-# most.
+# with this coherence gain would. Plane-wave images measure 1 to 8.5 over the
+# operating range, and about 1 with one angle (budget.py prints it), far below the
+# 64 of a focused point, so one channel's error counts most.
 DESIGN_CHANNELS = 2
 CASE = "dv/tests/cases/coef_15m625.txt"
 COMMAND = "python3 dv/accuracy/coefgen.py -o " + CASE
