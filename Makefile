@@ -63,10 +63,12 @@ test-full:
 	@bash dv/run_tests.sh -f $(BUILD) $(TOP_NAMES)
 
 # The budget exits 3 when only the image ratio is missed, which passes only while
-# accuracy is listed in dv/known_failures.txt; anything else fails.
+# accuracy is listed in dv/known_failures.txt; anything else fails. ACCURACY_JOBS
+# spreads the configurations of the range over that many processes.
+ACCURACY_JOBS ?= 1
 accuracy:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/accuracy
-	@$(PYTHON) dv/accuracy/budget.py; rc=$$?; \
+	@$(PYTHON) dv/accuracy/budget.py --jobs $(ACCURACY_JOBS); rc=$$?; \
 	if [ $$rc -eq 3 ] && grep -qx accuracy dv/known_failures.txt; then \
 	  echo "KNOWN-FAIL accuracy: image ratio below 40 dB (listed in dv/known_failures.txt)"; \
 	else exit $$rc; fi
@@ -75,7 +77,7 @@ accuracy:
 # take several minutes, so they stay out of CI. Exit codes as for accuracy.
 .PHONY: accuracy-large
 accuracy-large:
-	@$(PYTHON) dv/accuracy/budget.py --set large; rc=$$?; \
+	@$(PYTHON) dv/accuracy/budget.py --set large --jobs $(ACCURACY_JOBS); rc=$$?; \
 	if [ $$rc -eq 3 ] && grep -qx accuracy-large dv/known_failures.txt; then \
 	  echo "KNOWN-FAIL accuracy-large: image ratio below 40 dB (listed in dv/known_failures.txt)"; \
 	else exit $$rc; fi

@@ -2,6 +2,7 @@
 """Accuracy of the fixed-point datapath against the double-precision reference."""
 
 import argparse
+import multiprocessing
 import os
 import sys
 import tempfile
@@ -623,6 +624,16 @@ def judge(config, m):
     return failures, miss
 
 
+def measure_range(config, coef, eq):
+    """The shipped filter on one configuration, without the images, which are large."""
+    coarse, coarse_weight = coefgen.band(128)
+    m = Measurement(config.build(), SHIPPED, coef, eq, coarse, coarse_weight)
+    m.pixels = None
+    for name in ("rf", "ref_acc", "ref_power", "reference", "delta"):
+        setattr(m.scene, name, None)
+    return m
+
+
 def tail_text(m):
     """Where the error of a missed image sits: without its last rows, and row by row."""
     first = m.scene.first_row
@@ -637,6 +648,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rows", type=int, default=ROWS, help="rows of the images that start at row 0")
     parser.add_argument("--coef", default=coefgen.DEFAULT_PATH, help="coefficient file to evaluate")
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="processes for the range configurations (CPU time is budgeted for one)")
     parser.add_argument("--set", choices=("range", "large", "all"), default="range",
                         help="range: the filter comparison and the operating range (make accuracy); "
                              "large: 32 angles and 4,096 rows (make accuracy-large); all: both")
@@ -667,13 +680,19 @@ def main():
     configs = [replace(c, rows=args.rows) if c.rows == ROWS and not c.first_row else c for c in configs]
 
     # Every configuration of the range, shipped filter
-    coarse, coarse_weight = coefgen.band(128)
+    pending = [c for c in configs if c.name not in done]
+    if args.jobs > 1:
+        with multiprocessing.Pool(args.jobs) as pool:
+            results = pool.starmap(measure_range, [(c, coef, eq) for c in pending])
+            pool.close()
+            pool.join()
+    else:
+        results = [measure_range(c, coef, eq) for c in pending]
+    done.update(zip((c.name for c in pending), results))
     range_rows = []
     ratios = []
     for config in configs:
-        m = done.get(config.name)
-        if m is None:
-            m = Measurement(config.build(), SHIPPED, coef, eq, coarse, coarse_weight)
+        m = done[config.name]
         s = m.scene
         problems, miss = judge(config, m)
         failures += problems
@@ -700,7 +719,11 @@ def main():
     worst, name = min(ratios)
     print(f"{len(configs)} configurations, worst {name} at {worst:.2f} dB, margin {worst - TARGET_DB:+.2f} dB")
     print()
-    print(f"Run time {time.time() - start:.0f} s, CPU time {time.process_time() - start_cpu:.0f} s")
+    cpu = time.process_time() - start_cpu
+    if args.jobs > 1:
+        children = os.times()
+        cpu += children.children_user + children.children_system
+    print(f"Run time {time.time() - start:.0f} s, CPU time {cpu:.0f} s")
 
     for note in notes:
         print("NOTE:", note)
