@@ -29,8 +29,10 @@ intermediate leaves its format, the descriptor check would refuse a configuratio
 or the committed coefficient file differs from what its generator writes. The other
 filters are measured for comparison, and their ratios never fail the run. With
 Debian's NumPy 2.2 and SciPy 1.15 on one core of the shared build machine, the
-budget took 336 s of CPU time and its test cases 44 s, and ``make accuracy-large``
-took 252 s. The budget prints both times at the end of its run.
+budget took 336 and 416 s of CPU time in two runs, its test cases about 50 s, and
+``make accuracy-large`` 252 s. The budget prints its CPU and elapsed time at the
+end of its run. ``make accuracy ACCURACY_JOBS=N`` (``budget.py --jobs N``) spreads
+the configurations of the range over N processes.
 
 Models
 ------
