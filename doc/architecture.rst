@@ -306,12 +306,15 @@ The cells and slacks come from one synthesis of one slice each at the slow corne
 (``make synth-unit UNIT=cbf_interp_slice SIZE=full``). The 8 x 64 figure is from the
 slice that shipped before this one, and the 6 x 128 figure from a scratch copy of
 the RTL that was never simulated. 6 x 64 is the smallest of the three by a fifth and
-meets 40 dB everywhere, so we ship it. Its coefficient selection (the one-hot pick
+meets 40 dB in every configuration of the comparison, so we ship it. Its coefficient selection (the one-hot pick
 of a stored set shared by the six taps, and the reversal for mirrored phases) takes
 about 8,700 of its cells: a copy of the slice with the pick replaced by a fixed set
 synthesizes to 32,911. The same selection took 14,068 of the 8 x 64 slice's cells
-and 18,192 of the 6 x 128 one's. Its margin is thin (0.4 dB, speckle at
-``k`` = 8 with one angle), and it is measured at F-number 1 and +-20 degrees only.
+and 18,192 of the 6 x 128 one's. Its margin is thin. It is 0.4 dB on the
+comparison scenes (speckle at ``k`` = 8 with one angle) and 0.01 dB over the
+operating range (the same with the angle at +10 degrees), and the last rows of an
+image that reaches the end of its record miss 40 dB (``doc/accuracy.rst``,
+Operating range).
 Smaller filters (6 x 32, 4 x 64, 8 x 32) were ruled out by the budget's float
 designs alone, at 36.0 to 36.6 dB per channel.
 
