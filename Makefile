@@ -45,7 +45,7 @@ BENCH_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/cover/* dv/sim_models/* dv/model/*.
 all: lint test elab
 
 help:
-	@echo "targets: lint test test-full elab accuracy accuracy-rtl coverage formal mutants unit-NAME (SIZE=full|small) clean"
+	@echo "targets: lint test test-full elab accuracy accuracy-large accuracy-rtl coverage formal mutants unit-NAME (SIZE=full|small) clean"
 
 # Lint: Verilator and slang on each shipped build
 lint:
@@ -64,12 +64,23 @@ test-full:
 	@bash dv/run_tests.sh -f $(BUILD) $(TEST_NAMES)
 
 # The budget exits 3 when only the image ratio is missed, which passes only while
-# accuracy is listed in dv/known_failures.txt; anything else fails.
+# accuracy is listed in dv/known_failures.txt; anything else fails. ACCURACY_JOBS
+# spreads the configurations of the range over that many processes.
+ACCURACY_JOBS ?= 1
 accuracy:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/accuracy
-	@$(PYTHON) dv/accuracy/budget.py; rc=$$?; \
+	@$(PYTHON) dv/accuracy/budget.py --jobs $(ACCURACY_JOBS); rc=$$?; \
 	if [ $$rc -eq 3 ] && grep -qx accuracy dv/known_failures.txt; then \
 	  echo "KNOWN-FAIL accuracy: image ratio below 40 dB (listed in dv/known_failures.txt)"; \
+	else exit $$rc; fi
+
+# The largest configurations of the operating range (32 angles, 4,096 rows), which
+# take several minutes, so they stay out of CI. Exit codes as for accuracy.
+.PHONY: accuracy-large
+accuracy-large:
+	@$(PYTHON) dv/accuracy/budget.py --set large --jobs $(ACCURACY_JOBS); rc=$$?; \
+	if [ $$rc -eq 3 ] && grep -qx accuracy-large dv/known_failures.txt; then \
+	  echo "KNOWN-FAIL accuracy-large: image ratio below 40 dB (listed in dv/known_failures.txt)"; \
 	else exit $$rc; fi
 
 # Line and branch coverage over every test, merged. Coverage builds go to their own
