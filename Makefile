@@ -23,6 +23,13 @@ ifneq ($(COVERAGE),)
 VFLAGS += --coverage-line --coverage-user --output-split-cfuncs 500
 endif
 
+# The compiler cache serves the many builds that share most of their sources (the
+# simulator's runtime, the model, the units a mutant leaves alone). Its folder does
+# not follow BUILD, so that the mutants' own build folders share it.
+OBJCACHE ?= $(notdir $(shell command -v ccache))
+CCACHE_DIR ?= $(CURDIR)/build/ccache
+export OBJCACHE CCACHE_DIR
+
 # A full-size build leaves several gigabytes of generated sources and objects, and
 # a CI run holds about a hundred builds, so only the binary and its log are kept.
 # KEEP_OBJECTS=1 keeps them for debugging.
