@@ -132,9 +132,11 @@ clean:
 
 # Image quality measured on the full-size RTL: the accuracy scenes through the block,
 # checked bit for bit against both models. Simulating every scene takes many minutes,
-# so this target stays out of CI.
+# so this target stays out of CI. ACCURACY_RTL_ONLY names the scenes to run
+# (rtl_image.py --list prints them).
 ACCURACY_RTL_JOBS ?= 1
+ACCURACY_RTL_ONLY ?=
 .PHONY: accuracy-rtl
 accuracy-rtl: $(BUILD)/full/top/Vtb_top
 	$(PYTHON) dv/accuracy/rtl_image.py --sim $(abspath $<) --build $(abspath $(BUILD))/accuracy-rtl \
-	  --jobs $(ACCURACY_RTL_JOBS)
+	  --jobs $(ACCURACY_RTL_JOBS) $(if $(ACCURACY_RTL_ONLY),--only $(ACCURACY_RTL_ONLY))

@@ -15,17 +15,78 @@ import numpy as np
 
 import budget
 import coefgen
+import echo
 import fixed
+import reference
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = coefgen.ROOT
+THIRTY_TWO_ANGLES = np.deg2rad(np.linspace(-20.0, 20.0, 32))
 CONFIGS = [("point", 4.0, budget.EIGHT_ANGLES), ("speckle", 4.0, budget.EIGHT_ANGLES),
            ("point", 4.0, budget.ONE_ANGLE), ("speckle", 4.0, budget.ONE_ANGLE),
            ("point", 8.0, budget.EIGHT_ANGLES), ("speckle", 8.0, budget.EIGHT_ANGLES)]
 
+# Ends of the range, each with its own rows (None takes --rows). The deep scene
+# images every row of a 4,096-sample acquisition.
+RANGE_CONFIGS = [("point", 4.0, THIRTY_TWO_ANGLES, None),
+                 ("point", 4.0, budget.EIGHT_ANGLES, fixed.MAX_ROWS)]
 
-def config_name(scene, k, thetas):
-    return f"{scene}_k{k:g}_a{len(thetas)}"
+
+def config_name(scene, k, thetas, rows=None):
+    return f"{scene}_k{k:g}_a{len(thetas)}" + (f"_r{rows}" if rows else "")
+
+
+# Deep point scene
+
+def deepest_row(thetas, k, length, lateral):
+    """Deepest row whose target echoes end inside the acquisition, on every element
+    of the aperture and at every angle, with the pulse tail of echo.last_arrival."""
+    z = np.arange(length, dtype=float)[:, None]
+    last = np.zeros(length)
+    for theta in thetas:
+        for x in lateral:
+            elements = np.arange(max(0, x - fixed.HALF_APERTURE),
+                                 min(echo.NUM_ELEMENTS, x + fixed.HALF_APERTURE + 1))
+            arrival = (echo.transmit_delay(x, z, theta, k)
+                       + echo.receive_delay(x, z, elements[None, :], k)).max(axis=1)
+            last = np.maximum(last, arrival + echo.PULSE_HALF + 2)
+    inside = np.flatnonzero(last < length)
+    if inside.size == 0:
+        raise ValueError(f"no row fits an acquisition of {length} samples")
+    return int(inside[-1])
+
+
+class DeepScene(budget.Scene):
+    """The point scene with a fourth depth of targets, at the deepest row whose
+    echoes the acquisition holds whole.
+
+    The steps are those of budget.Scene with the targets changed. The delay
+    samples and the coherence gain are left out because only the budget's
+    prediction uses them.
+    """
+
+    def __init__(self, k, thetas, rows):
+        self.scene, self.k, self.thetas, self.rows = "point", k, thetas, rows
+        self.length = budget.acquisition_length(rows, k)
+        x, z, amplitude = echo.point_targets(rows)
+        lateral = sorted(set(int(v) for v in x))
+        deep = min(deepest_row(thetas, k, self.length, lateral), rows - 8)
+        self.targets = (np.concatenate([x, lateral]), np.concatenate([z, [float(deep)] * len(lateral)]),
+                        np.concatenate([amplitude, np.ones(len(lateral))]))
+        self.window = budget.hann_window()
+        self.rf = echo.acquire(self.targets, thetas, k, self.length)
+
+        grid = np.arange(rows)
+        self.ref_acc = reference.beamform(self.rf, thetas, k, budget.FNUM, self.window, grid)
+        self.shift = max(0, int(np.ceil(np.log2(np.abs(self.ref_acc).max() / budget.OUTPUT_PEAK))))
+        self.desc = fixed.make_descriptor(thetas, k, budget.FNUM, self.window, row_count=rows,
+                                          out_shift=self.shift)
+        self.reference = self.ref_acc / float(1 << self.shift)
+        self.signal = np.sum(self.reference ** 2)
+        self.ref_widths = budget.lateral_widths(self.reference, self.targets, rows)
+
+    def __str__(self):
+        return f"{super().__str__()}, {self.rows} rows"
 
 
 # Scene and image files
@@ -98,9 +159,13 @@ def simulate(sim, scene_path, image_path, log_path):
 class Case:
     """One accuracy scene with its files and the images of both models."""
 
-    def __init__(self, scene, k, thetas, rows, coef, eq, folder, driver):
-        self.scene = budget.Scene(scene, k, thetas, rows)
-        self.name = config_name(scene, k, thetas)
+    def __init__(self, scene, k, thetas, rows, coef, eq, folder, driver, name):
+        # A point scene over every row takes targets down to the deepest ones
+        if scene == "point" and rows == fixed.MAX_ROWS:
+            self.scene = DeepScene(k, thetas, rows)
+        else:
+            self.scene = budget.Scene(scene, k, thetas, rows)
+        self.name = name
         self.path = os.path.join(folder, self.name)
         write_scene(self.path + ".scene", self.scene.rf, self.scene.desc, coef, eq, self.scene.length)
         result = fixed.beamform(self.scene.rf, self.scene.desc, coef, eq)
@@ -125,27 +190,37 @@ def main():
     parser.add_argument("--rows", type=int, default=budget.ROWS)
     parser.add_argument("--jobs", type=int, default=1, help="simulations run at once")
     parser.add_argument("--only", nargs="*", help="configurations to run, by name")
+    parser.add_argument("--list", action="store_true", help="print the configuration names and stop")
     args = parser.parse_args()
     start = time.time()
-    os.makedirs(args.build, exist_ok=True)
-    configs = [c for c in CONFIGS if not args.only or config_name(*c) in args.only]
+    every = ([(config_name(*c), (*c, args.rows)) for c in CONFIGS]
+             + [(config_name(*c), (*c[:3], c[3] or args.rows)) for c in RANGE_CONFIGS])
+    if args.list:
+        print("\n".join(name for name, _ in every))
+        return 0
+    unknown = sorted(set(args.only or []) - {name for name, _ in every})
+    if unknown:
+        print(f"FAIL: no configuration named {', '.join(unknown)} (--list gives the names)")
+        return 1
+    configs = [(name, c) for name, c in every if not args.only or name in args.only]
     if not configs:
         print("FAIL: no configuration selected")
         return 1
+    os.makedirs(args.build, exist_ok=True)
 
     coef, eq = coefgen.read(coefgen.DEFAULT_PATH)
     driver = build_driver(os.path.join(args.build, "driver"))
     cases = []
-    for scene, k, thetas in configs:
-        cases.append(Case(scene, k, thetas, args.rows, coef, eq, args.build, driver))
-        print(f"{cases[-1].name}: scene written, L = {cases[-1].scene.length}", flush=True)
+    for name, (scene, k, thetas, rows) in configs:
+        cases.append(Case(scene, k, thetas, rows, coef, eq, args.build, driver, name))
+        print(f"{name}: scene written, {rows} rows, L = {cases[-1].scene.length}", flush=True)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(lambda case: case.simulate(args.sim), cases))
 
     failures, misses, rows = [], [], []
     for case, (pixels, seconds) in zip(cases, results):
         s = case.scene
-        row = [s.scene, f"{s.k:g}", len(s.thetas), s.length, s.shift]
+        row = [s.scene, f"{s.k:g}", len(s.thetas), s.rows, s.length, s.shift]
         if pixels is None:
             failures.append(f"{s}: simulation failed (log {case.path}.rtl.log)")
             rows.append(row + ["-"] * 5 + [f"{seconds:.0f}"])
@@ -176,9 +251,9 @@ def main():
                            "yes" if same_model else "NO", f"{seconds:.0f}"])
 
     print()
-    print(f"RTL image against the reference, {args.rows} rows, F = {budget.FNUM:g}, Hann window")
-    print(budget.table(["scene", "k", "angles", "L", "shift", "ratio dB", "width ref/RTL", "width diff %",
-                        "= NumPy", "= C++", "sim s"], rows))
+    print(f"RTL image against the reference, F = {budget.FNUM:g}, Hann window")
+    print(budget.table(["scene", "k", "angles", "rows", "L", "shift", "ratio dB", "width ref/RTL",
+                        "width diff %", "= NumPy", "= C++", "sim s"], rows))
     print(f"Run time {time.time() - start:.0f} s")
     return budget.verdict(misses, failures, f"every RTL image equals both models and is at least "
                           f"{budget.TARGET_DB:g} dB above its error, "
