@@ -375,6 +375,39 @@ and speckle, eight angles and one at ``k`` = 4, eight angles at ``k`` = 8) gave 
 same images as the NumPy and C++ models bit for bit, so the same figures: 40.5 to
 43.2 dB, with widths within 0.25% of the reference.
 
+The RTL run also takes two point scenes at ``k`` = 4 from the ends of the range.
+One compounds 32 angles spaced evenly over +-20 degrees on the usual 512 rows. The
+other images all 4,096 rows of a 4,096-sample acquisition with the eight angles,
+and adds a fourth depth of targets (at the same three columns) at row 4,036. That
+is the deepest row at which every echo the image uses, over the whole aperture and
+at every angle, ends inside the acquisition. The 3 x 3 grid sits at rows 901, 2,130
+and 3,359. Both images were equal to the NumPy and C++ models bit for bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Angles
+     - Rows
+     - ``L``
+     - Shift
+     - Measured (dB)
+     - Width, reference / RTL
+     - Width change
+   * - 32
+     - 512
+     - 1,088
+     - 8
+     - 46.1
+     - 1.274 / 1.275
+     - 0.10%
+   * - 8
+     - 4,096
+     - 4,096
+     - 6
+     - 43.4
+     - 1.359 / 1.361
+     - 0.17%
+
 Choice of the filter
 --------------------
 
