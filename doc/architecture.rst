@@ -240,9 +240,9 @@ Interpolation array (``cbf_interp_array``)
 Inputs are the delay generator's beat (``i_valid``, ``i_ctx``, ``i_base``,
 ``i_ring``), the two kept coefficient sets (``coef_table_t [1:0] i_coef_set``, 33
 stored phases of 6 taps each) and the set each bank uses (``i_bank_set``). It
-registers the set of the beat's bank once, in the cycle the beat enters. It drives the channel
-buffers' read port (``o_rd_valid``, ``o_rd_block``) and takes ``i_rd_data``. For
-each beat it produces ``o_valid``, ``o_ctx``,
+picks the set of the beat's bank once, a cycle before the slices take it. It drives
+the channel buffers' read port (``o_rd_valid``, ``o_rd_block``) and takes
+``i_rd_data``. For each beat it produces ``o_valid``, ``o_ctx``,
 ``contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_contrib`` and
 ``col_sel_e [NUM_CHANNELS-1:0] o_sel``, and ``o_read_done`` pulses once per band in
 the cycle after its last buffer read.
@@ -252,15 +252,47 @@ column ``p + 64`` when ``e - p - 64`` does, and is idle otherwise. Its window st
 at the block holding position ``(n_0 - 2 + pos_off) mod 512``, where ``n_0``
 is its depth-0 row. Idle slices output zero.
 
-The slice's pipeline takes 13 cycles (``INTERP_LATENCY``): the delay base and the
-receive delays registered at the array's input, the delay add, the column pick and
-window request, two cycles of buffer read, the taps and
-coefficients picked and registered, two partial products per tap (the coefficient
-split at bit 6), a tap sum of three levels per half and one add where the halves
-meet, and the weight in two halves. Each depth
-decodes its phase into one-hot lines for the 33 stored sets, phase ``p`` and
-``64 - p`` on the same line, which all six taps share, and reverses the picked
-taps' coefficients for phases above 32.
+The beat is registered once at the array's input (the root) and every field the
+slices use is then copied once per group of ``GROUP_CHANNELS`` slices (8), in
+channel order, so that a floorplan can place each copy beside its slices. Past the
+copies no flop drives loads in two groups. A root flop drives one copy per group and
+its own next stage, 17 loads at 128 channels, and the receive delay and weight of
+ring position ``e`` go to two groups only, those of channels ``e`` and ``e + 64``.
+Each group adds its own receive delays to both bases, so those two channels no
+longer share an adder. Inside a group a base bit drives 8 adders and a coefficient
+bit one pick gate per depth of each of the 8 slices, whatever the channel count.
+Each copy is taken in the last cycle before its slices need it, counted from the
+beat's entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copies per group
+     - Stage
+     - Source
+   * - beat valid, bases of both columns, receive delays of the group's 8 ring
+       positions, pair, position offset and length
+     - 2
+     - input registers
+   * - coefficient set of the bank
+     - 6, with the window
+     - set picked at the root in stage 5
+   * - weights of the group's ring positions, pair for the weight and output stages
+     - 11
+     - the root's weight delay line and context
+
+Only the first row adds a cycle. Assertions check every copy against its source,
+delayed by the copy's stage.
+
+The slice's pipeline takes 14 cycles (``INTERP_LATENCY``, ``CHBUF_RD_LAT + 12``):
+the delay base and the receive delays registered at the array's input, their group
+copies, the delay add, the column pick and window request, two cycles of buffer
+read, the taps and coefficients picked and registered, two partial products per tap
+(the coefficient split at bit 6), a tap sum of three levels per half and one add
+where the halves meet, and the weight in two halves. Each depth decodes its phase
+into one-hot lines for the 33 stored sets, phase ``p`` and ``64 - p`` on the same
+line, which all six taps share, and reverses the picked taps' coefficients for
+phases above 32.
 
 Filter size
 ^^^^^^^^^^^

@@ -1,8 +1,9 @@
 // Interpolation array: one slice per channel, each forming NUM_DEPTHS apodized,
-// interpolated samples per beat. We add the receive delay of every ring position to
-// the base of both columns of the pair once, right after the input registers, so each
-// slice only picks its column, and slices e and e + APERTURE share the adds and the
-// weight delay line.
+// interpolated samples per beat. The beat is registered once at the root and every
+// field the slices use is then copied once per group of GROUP_CHANNELS slices, so
+// past the copies no flop drives loads in two groups. Each group adds the receive
+// delays of its own ring positions to the base of both columns, and each slice only
+// picks its column.
 // The array has a fixed latency of INTERP_LATENCY cycles and never stalls.
 
 module cbf_interp_array
@@ -38,18 +39,29 @@ module cbf_interp_array
   // takes one stage for the taps and coefficients, one for the partial products,
   // one per level of the tap tree and one to join its halves, and two for the weight.
   localparam int INPUT_STAGE = 1;
-  localparam int DELAY_STAGE = 2;
-  localparam int RD_STAGE = 3;
+  localparam int COPY_STAGE = 2;
+  localparam int DELAY_STAGE = 3;
+  localparam int RD_STAGE = 4;
   localparam int WINDOW_STAGE = RD_STAGE + CHBUF_RD_LAT;
   localparam int PRODUCT_STAGE = WINDOW_STAGE + 1;
   localparam int WEIGHT_STAGE = PRODUCT_STAGE + 2 + $clog2(NUM_TAPS);
   localparam int OUT_STAGE = WEIGHT_STAGE + 2;
+
+  // Later copies, each taken in the last stage before its slices need it
+  localparam int COEF_COPY_STAGE = WINDOW_STAGE;
+  localparam int WEIGHT_COPY_STAGE = WEIGHT_STAGE - 1;
 
   localparam int TSUM_W = BASE_W + 1;
   localparam int TSUM_SHIFT = RX_FRAC - DELAY_FRAC;
 
   if (OUT_STAGE != INTERP_LATENCY) begin : g_latency_check
     $error("the slices take %0d cycles, the package says %0d", OUT_STAGE, INTERP_LATENCY);
+  end
+
+  // A group must not straddle the two halves, so that its channels read ring
+  // positions in order
+  if ((APERTURE % GROUP_CHANNELS) != 0) begin : g_tiling_check
+    $error("groups of %0d channels do not tile a half of %0d", GROUP_CHANNELS, APERTURE);
   end
 
   typedef logic signed [TSUM_W-1:0] tsum_t;
@@ -66,7 +78,16 @@ module cbf_interp_array
     return COL_IDLE;
   endfunction
 
-  // Beat valid and context
+  // Fan-out
+  //
+  // A root flop drives one copy per group and its own next stage, at most
+  // NUM_GROUPS + 1 loads. The receive delay and the weight of ring position e go to
+  // two groups only, those of channels e and e + APERTURE. Inside a group a base bit
+  // drives GROUP_CHANNELS adders, a coefficient bit NUM_DEPTHS pick gates in each of
+  // the GROUP_CHANNELS slices, and a pair bit the column decode of those slices.
+  // None of these counts depends on NUM_CHANNELS.
+
+  // Beat valid and context at the root
   logic      [OUT_STAGE:1] valid_r;
   beat_ctx_t [OUT_STAGE:1] ctx_r;
 
@@ -82,118 +103,161 @@ module cbf_interp_array
     ctx_r <= {ctx_r[OUT_STAGE-1:1], i_ctx};
   end
 
-  // Delays of the beat
-  //
-  // The base and the receive delays are registered before they are added. Each base
-  // drives the adds of every ring position, and taken straight from the ports the
-  // fan-out and the add did not fit one cycle.
-  base_t [NUM_DEPTHS-1:0][1:0] base_r;
-  rx_t [APERTURE-1:0][NUM_DEPTHS-1:0] rx_r;
-
-  always_ff @(posedge i_clk) begin
-    base_r <= i_base;
-    for (int ring = 0; ring < APERTURE; ring++) begin
-      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        rx_r[ring][depth] <= i_ring[ring][depth].rx;
-      end
-    end
-  end
-
-  // Total delay of each ring position for both columns, and the band's window
-  // limits seen from the first tap
-  tsum_t  [APERTURE-1:0][NUM_DEPTHS-1:0][1:0] tsum;
-  delay_t [APERTURE-1:0][NUM_DEPTHS-1:0][1:0] t64_r;
-  pos_t                                       pos_lead_r;
-  len_t                                       length_lead_r;
+  // Delays and weights at the root
+  rx_t   [APERTURE-1:0][NUM_DEPTHS-1:0] in_rx;
+  apod_t [APERTURE-1:0][NUM_DEPTHS-1:0] in_weight;
 
   always_comb begin
     for (int ring = 0; ring < APERTURE; ring++) begin
       for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        for (int column = 0; column < 2; column++) begin
-          tsum[ring][depth][column] = tsum_t'(base_r[depth][column])
-                                      + tsum_t'({1'b0, rx_r[ring][depth]});
-        end
+        in_rx[ring][depth]     = i_ring[ring][depth].rx;
+        in_weight[ring][depth] = i_ring[ring][depth].weight;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int ring = 0; ring < APERTURE; ring++) begin
-      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        for (int column = 0; column < 2; column++) begin
-          t64_r[ring][depth][column] <= delay_t'(tsum[ring][depth][column] >>> TSUM_SHIFT);
-        end
-      end
-    end
-    pos_lead_r    <= ctx_r[INPUT_STAGE].band.pos_off - pos_t'(TAP_LEAD);
-    length_lead_r <= ctx_r[INPUT_STAGE].band.length + len_t'(TAP_LEAD);
-  end
-
-  // Weights wait for the filtered samples, and the slices take them a cycle ahead
-  apod_t [WEIGHT_STAGE-1:INPUT_STAGE][APERTURE-1:0][NUM_DEPTHS-1:0] weight_r;
+  base_t [                 NUM_DEPTHS-1:0][           1:0]                 base_r;
+  rx_t   [                   APERTURE-1:0][NUM_DEPTHS-1:0]                 rx_r;
+  apod_t [WEIGHT_COPY_STAGE-1:INPUT_STAGE][  APERTURE-1:0][NUM_DEPTHS-1:0] weight_r;
 
   always_ff @(posedge i_clk) begin
-    for (int ring = 0; ring < APERTURE; ring++) begin
-      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        weight_r[INPUT_STAGE][ring][depth] <= i_ring[ring][depth].weight;
-      end
-    end
-    for (int stage = INPUT_STAGE + 1; stage < WEIGHT_STAGE; stage++) begin
+    base_r                <= i_base;
+    rx_r                  <= in_rx;
+    weight_r[INPUT_STAGE] <= in_weight;
+    for (int stage = INPUT_STAGE + 1; stage < WEIGHT_COPY_STAGE; stage++) begin
       weight_r[stage] <= weight_r[stage-1];
     end
   end
 
   // Coefficients of the beat's bank
   //
-  // This is the only register of the table on its way from the register file, so
-  // the broadcast to the slices starts from a flop. A bank's set stays put while
-  // any of its bands is in flight.
+  // The set is picked at the root, so each group copy carries one table. A bank's
+  // set stays put while any of its bands is in flight.
   coef_table_t coef_r;
 
   always_ff @(posedge i_clk) begin
-    coef_r <= i_coef_set[i_bank_set[ctx_r[WINDOW_STAGE-1].band.bank]];
+    coef_r <= i_coef_set[i_bank_set[ctx_r[COEF_COPY_STAGE-2].band.bank]];
   end
 
-  // Column of each slice, registered for the delay stage and the output, and a
-  // cycle ahead of the weight stage
-  col_sel_e [NUM_CHANNELS-1:0] delay_sel;
-  logic     [NUM_CHANNELS-1:0] weight_active;
-  col_sel_e [NUM_CHANNELS-1:0] out_sel;
-  col_sel_e [NUM_CHANNELS-1:0] delay_sel_r;
-  col_sel_e [NUM_CHANNELS-1:0] sel_r;
-
-  always_comb begin
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      delay_sel[channel]     = column_of(channel, ctx_r[INPUT_STAGE].pair);
-      weight_active[channel] = column_of(channel, ctx_r[WEIGHT_STAGE-1].pair) != COL_IDLE;
-      out_sel[channel]       = column_of(channel, ctx_r[OUT_STAGE-1].pair);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    delay_sel_r <= delay_sel;
-    sel_r       <= out_sel;
-  end
-
-  // Slices
+  // Groups of slices
   contrib_t [NUM_CHANNELS-1:0][NUM_DEPTHS-1:0] contrib;
+  col_sel_e [NUM_CHANNELS-1:0]                 sel_r;
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_slice
-    cbf_interp_slice u_slice (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_valid      (valid_r[DELAY_STAGE]),
-        .i_sel        (delay_sel_r[channel]),
-        .i_t64        (t64_r[channel%APERTURE]),
-        .i_pos_lead   (pos_lead_r),
-        .i_length_lead(length_lead_r),
-        .o_rd_block   (o_rd_block[channel]),
-        .i_rd_data    (i_rd_data[channel]),
-        .i_coef       (coef_r),
-        .i_weight     (weight_r[WEIGHT_STAGE-1][channel%APERTURE]),
-        .i_active     (weight_active[channel]),
-        .o_contrib    (contrib[channel])
-    );
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    localparam int FIRST = group * GROUP_CHANNELS;
+    localparam int RING = FIRST % APERTURE;
+
+    // Copies of the beat
+    logic                                       valid_copy_r;
+    logic                                       valid_delay_r;
+    pair_t                                      pair_copy_r;
+    pos_t                                       pos_off_copy_r;
+    len_t                                       length_copy_r;
+    base_t [    NUM_DEPTHS-1:0][           1:0] base_copy_r;
+    rx_t   [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0] rx_copy_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        valid_copy_r  <= 1'b0;
+        valid_delay_r <= 1'b0;
+      end else begin
+        valid_copy_r  <= valid_r[INPUT_STAGE];
+        valid_delay_r <= valid_copy_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      pair_copy_r    <= ctx_r[INPUT_STAGE].pair;
+      pos_off_copy_r <= ctx_r[INPUT_STAGE].band.pos_off;
+      length_copy_r  <= ctx_r[INPUT_STAGE].band.length;
+      base_copy_r    <= base_r;
+      rx_copy_r      <= rx_r[RING+:GROUP_CHANNELS];
+    end
+
+    // Total delay of each ring position for both columns, the column of each
+    // slice and the band's window limits seen from the first tap
+    tsum_t    [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0][1:0] tsum;
+    delay_t   [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0][1:0] t64_r;
+    col_sel_e [GROUP_CHANNELS-1:0]                      delay_sel_r;
+    pos_t                                               pos_lead_r;
+    len_t                                               length_lead_r;
+
+    always_comb begin
+      for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+        for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+          for (int column = 0; column < 2; column++) begin
+            tsum[slice][depth][column] = tsum_t'(base_copy_r[depth][column])
+                                         + tsum_t'({1'b0, rx_copy_r[slice][depth]});
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+        for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+          for (int column = 0; column < 2; column++) begin
+            t64_r[slice][depth][column] <= delay_t'(tsum[slice][depth][column] >>> TSUM_SHIFT);
+          end
+        end
+        delay_sel_r[slice] <= column_of(FIRST + slice, pair_copy_r);
+      end
+      pos_lead_r    <= pos_off_copy_r - pos_t'(TAP_LEAD);
+      length_lead_r <= length_copy_r + len_t'(TAP_LEAD);
+    end
+
+    // Coefficients
+    coef_table_t coef_copy_r;
+
+    always_ff @(posedge i_clk) begin
+      coef_copy_r <= coef_r;
+    end
+
+    // Weights, and the pair for the weight stage and the output select. The
+    // slices take the weight and the column flag a cycle ahead of the filtered
+    // samples.
+    apod_t [           GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0] weight_copy_r;
+    pair_t [OUT_STAGE-1:WEIGHT_COPY_STAGE]                 late_pair_r;
+    logic  [           GROUP_CHANNELS-1:0]                 weight_active;
+
+    always_ff @(posedge i_clk) begin
+      weight_copy_r                  <= weight_r[WEIGHT_COPY_STAGE-1][RING+:GROUP_CHANNELS];
+      late_pair_r[WEIGHT_COPY_STAGE] <= ctx_r[WEIGHT_COPY_STAGE-1].pair;
+      for (int stage = WEIGHT_COPY_STAGE + 1; stage < OUT_STAGE; stage++) begin
+        late_pair_r[stage] <= late_pair_r[stage-1];
+      end
+    end
+
+    always_comb begin
+      for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+        weight_active[slice] = column_of(FIRST + slice, late_pair_r[WEIGHT_COPY_STAGE]) != COL_IDLE;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+        sel_r[FIRST+slice] <= column_of(FIRST + slice, late_pair_r[OUT_STAGE-1]);
+      end
+    end
+
+    // Slices
+    for (genvar slice = 0; slice < GROUP_CHANNELS; slice++) begin : g_slice
+      cbf_interp_slice u_slice (
+          .i_clk        (i_clk),
+          .i_rst_n      (i_rst_n),
+          .i_valid      (valid_delay_r),
+          .i_sel        (delay_sel_r[slice]),
+          .i_t64        (t64_r[slice]),
+          .i_pos_lead   (pos_lead_r),
+          .i_length_lead(length_lead_r),
+          .o_rd_block   (o_rd_block[FIRST+slice]),
+          .i_rd_data    (i_rd_data[FIRST+slice]),
+          .i_coef       (coef_copy_r),
+          .i_weight     (weight_copy_r[slice]),
+          .i_active     (weight_active[slice]),
+          .o_contrib    (contrib[FIRST+slice])
+      );
+    end
   end
 
   always_comb begin
@@ -222,28 +286,6 @@ module cbf_interp_array
   assign o_sel       = sel_r;
 
   // Assertions
-  logic  t64_fits;
-  tsum_t t64_top;
-
-  always_comb begin
-    t64_fits = 1'b1;
-    t64_top  = '0;
-    for (int ring = 0; ring < APERTURE; ring++) begin
-      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        for (int column = 0; column < 2; column++) begin
-          t64_top = tsum[ring][depth][column] >>> (TSUM_SHIFT + DELAY_W - 1);
-          if ((t64_top != '0) && (t64_top != '1)) begin
-            t64_fits = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  delay_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[INPUT_STAGE] |-> t64_fits)
-  else $error("total delay outside %0d bits", DELAY_W);
-
   valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
   else $error("unknown beat valid");
@@ -254,22 +296,100 @@ module cbf_interp_array
                                && (i_ctx.final_cycle == (i_ctx.pair == pair_t'(NUM_PAIRS - 1))))
   else $error("pair %0d with first %0b and final %0b", i_ctx.pair, i_ctx.first, i_ctx.final_cycle);
 
-  // The table sampled for a beat is the set its bank held when the beat came in
-  coef_table_t entry_coef;
-
-  assign entry_coef = i_coef_set[i_bank_set[i_ctx.band.bank]];
-
-  coef_of_beat_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r[WINDOW_STAGE] |-> coef_r == $past(
-      entry_coef, WINDOW_STAGE
-  ))
-  else $error("coefficients of bank %0d changed under a beat", ctx_r[WINDOW_STAGE].band.bank);
-
   band_never_stalls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_valid && !i_ctx.final_cycle) |=> i_valid
                                                        && (i_ctx.pair == ctx_r[INPUT_STAGE].pair + 1'b1))
   else $error("band broken after pair %0d", ctx_r[INPUT_STAGE].pair);
+
+  // The table sampled for a beat is the set its bank held when the beat came in
+  coef_table_t entry_coef;
+
+  assign entry_coef = i_coef_set[i_bank_set[i_ctx.band.bank]];
+
+  // Every group copy is its source delayed by the copy's stage
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_copy_check
+    localparam int FIRST = group * GROUP_CHANNELS;
+    localparam int RING = FIRST % APERTURE;
+
+    logic  t64_fits;
+    tsum_t t64_top;
+
+    always_comb begin
+      t64_fits = 1'b1;
+      t64_top  = '0;
+      for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+        for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+          for (int column = 0; column < 2; column++) begin
+            t64_top = g_group[group].tsum[slice][depth][column] >>> (TSUM_SHIFT + DELAY_W - 1);
+            if ((t64_top != '0) && (t64_top != '1)) begin
+              t64_fits = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    delay_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_group[group].valid_copy_r |-> t64_fits)
+    else $error("group %0d total delay outside %0d bits", group, DELAY_W);
+
+    valid_copied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (g_group[group].valid_copy_r == valid_r[COPY_STAGE])
+                     && (g_group[group].valid_delay_r == valid_r[DELAY_STAGE]))
+    else $error("group %0d beat valid apart from the root's", group);
+
+    beat_copied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_group[group].valid_copy_r |->
+                         (g_group[group].base_copy_r == $past(
+        i_base, COPY_STAGE
+    )) && (g_group[group].rx_copy_r == $past(
+        in_rx[RING+:GROUP_CHANNELS], COPY_STAGE
+    )) && (g_group[group].pair_copy_r == $past(
+        i_ctx.pair, COPY_STAGE
+    )) && (g_group[group].pos_off_copy_r == $past(
+        i_ctx.band.pos_off, COPY_STAGE
+    )) && (g_group[group].length_copy_r == $past(
+        i_ctx.band.length, COPY_STAGE
+    )))
+    else $error("group %0d copy of the beat is not the beat of %0d cycles ago", group, COPY_STAGE);
+
+    coef_copied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     valid_r[COEF_COPY_STAGE] |->
+                         g_group[group].coef_copy_r == $past(
+        entry_coef, COEF_COPY_STAGE
+    ))
+    else
+      $error(
+          "group %0d coefficients of bank %0d changed under a beat",
+          group,
+          ctx_r[COEF_COPY_STAGE].band.bank
+      );
+
+    weight_copied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     valid_r[WEIGHT_COPY_STAGE] |->
+                         g_group[group].weight_copy_r
+                         == $past(
+        weight_r[WEIGHT_COPY_STAGE-1][RING+:GROUP_CHANNELS]
+    ))
+    else $error("group %0d weights are not the root's of a cycle ago", group);
+
+    weight_pair_copied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     valid_r[WEIGHT_COPY_STAGE] |->
+                         g_group[group].late_pair_r[WEIGHT_COPY_STAGE] == ctx_r[WEIGHT_COPY_STAGE].pair)
+    else $error("group %0d weight stage pair apart from the root's", group);
+
+    out_pair_copied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     valid_r[OUT_STAGE-1] |->
+                         g_group[group].late_pair_r[OUT_STAGE-1] == ctx_r[OUT_STAGE-1].pair)
+    else $error("group %0d output pair apart from the root's", group);
+  end
 
 endmodule
