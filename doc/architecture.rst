@@ -245,7 +245,10 @@ the channel buffers' read port (``o_rd_valid``, ``o_rd_block``) and takes
 ``i_rd_data``. For each beat it produces ``o_valid``, ``o_ctx``,
 ``contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_contrib`` and
 ``col_sel_e [NUM_CHANNELS-1:0] o_sel``, and ``o_read_done`` pulses once per band in
-the cycle after its last buffer read.
+the cycle its last window comes back from the buffers, ``CHBUF_RD_LAT`` cycles after
+its last read request. Taking it from the returning data means the scheduler can
+never free a row that a read in flight still fetches, whatever the buffers' read
+latency.
 
 Slice ``e`` in beat ``p`` serves column ``p`` when ``e - p`` lies in -32 to 31,
 column ``p + 64`` when ``e - p - 64`` does, and is idle otherwise. Its window starts
@@ -423,7 +426,7 @@ the ``done`` handshake.
      - landed RF beats
    * - ``o_read_done``
      - ``logic``
-     - a band has made its last buffer read, in issue order
+     - a band's last buffer read has returned its window, in issue order
    * - ``i_abort_valid``, ``i_abort_tag``
      - ``logic``, ``tag_t``
      - drop the image writes of an ensemble

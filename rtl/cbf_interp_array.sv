@@ -268,14 +268,18 @@ module cbf_interp_array
     end
   end
 
-  // Read done in the cycle after a band's last read
+  // Read done when a band's last window comes back from the buffers
+  //
+  // It is taken from the returning data rather than from the request, so that the
+  // scheduler never frees a row that a read in flight still has to fetch, whatever
+  // CHBUF_RD_LAT is.
   logic read_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_done_r <= 1'b0;
     end else begin
-      read_done_r <= valid_r[RD_STAGE] && ctx_r[RD_STAGE].final_cycle;
+      read_done_r <= valid_r[WINDOW_STAGE-1] && ctx_r[WINDOW_STAGE-1].final_cycle;
     end
   end
 

@@ -115,6 +115,7 @@ module tb_interp_slice;
   int                                             bands_sent = 0;
   int                                             read_dones = 0;
   logic                                           last_read_final = 1'b0;
+  logic      [RD_LATENCY-1:0]                     final_read_r = '0;
 
   // Corners that the stimulus must reach. A filter is live when one of its taps is
   // read; the chain's extremes are six taps of -8192 or 8191 times -2048,
@@ -384,13 +385,15 @@ module tb_interp_slice;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      last_read_final <= 1'b0;
+      final_read_r <= '0;
     end else begin
-      if (read_done !== last_read_final) begin
-        fail($sformatf("o_read_done %0b, last read final %0b", read_done, last_read_final));
+      // Read done comes with the band's last window, not with its request
+      last_read_final = 1'b0;
+      if (read_done !== final_read_r[RD_LATENCY-1]) begin
+        fail($sformatf("o_read_done %0b, last window returned %0b", read_done,
+                       final_read_r[RD_LATENCY-1]));
       end
       if (read_done) read_dones++;
-      last_read_final <= 1'b0;
       if (rd_valid) begin
         if (exp_block_q.size() == 0) begin
           fail("buffer read with no beat in flight");
@@ -403,9 +406,10 @@ module tb_interp_slice;
                    ));
             end
           end
-          last_read_final <= exp_final_q.pop_front();
+          last_read_final = exp_final_q.pop_front();
         end
       end
+      final_read_r <= {final_read_r[RD_LATENCY-2:0], last_read_final};
       if (out_valid) begin
         if (exp_ctx_q.size() == 0) begin
           fail("o_valid with no beat in flight");
