@@ -128,6 +128,7 @@ package cbf_pkg;
   // Fixed latencies between units
   localparam int CHBUF_RD_LAT = 2;  // read block to window data
   localparam int INTERP_LATENCY = CHBUF_RD_LAT + 12;  // interpolation array, beat in to contributions out
+  localparam int DELAY_ISSUE_LAT = 2;  // band issue to the delay generator's first beat
   localparam int OUT_BUFFERS = 4;  // output band buffers, one credit each
 
   // APB

@@ -91,8 +91,8 @@ module cbf_sched
     output logic o_perf_angle
 );
 
-  // The datapath's busy follows a band's issue by this many cycles
-  localparam int ISSUE_TO_ARRAY = 2;
+  // The datapath's busy is the delay generator's beat valid
+  localparam int ISSUE_TO_ARRAY = DELAY_ISSUE_LAT;
 
   typedef enum logic [2:0] {
     CAUSE_IDLE,
@@ -467,14 +467,17 @@ module cbf_sched
   end
 
   // Delay the cause to the cycle in which a band issued now would reach the array,
-  // because the issue cycle and the one after it are not yet counted busy
+  // because the cycles from issue to the first beat are not yet counted busy
   cause_e [ISSUE_TO_ARRAY-1:0] cause_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cause_r <= {ISSUE_TO_ARRAY{CAUSE_IDLE}};
     end else begin
-      cause_r <= {cause_r[ISSUE_TO_ARRAY-2:0], cause};
+      cause_r[0] <= cause;
+      for (int stage = 1; stage < ISSUE_TO_ARRAY; stage++) begin
+        cause_r[stage] <= cause_r[stage-1];
+      end
     end
   end
 
