@@ -85,7 +85,9 @@ module cbf_interp_array
   // two groups only, those of channels e and e + APERTURE. Inside a group a base bit
   // drives GROUP_CHANNELS adders, a coefficient bit NUM_DEPTHS pick gates in each of
   // the GROUP_CHANNELS slices, and a pair bit the column decode of those slices.
-  // None of these counts depends on NUM_CHANNELS.
+  // The widest net is the bank bit that selects the coefficient set at the root,
+  // one mux per table bit (COEF_SETS * NUM_TAPS * COEF_W). None of these counts
+  // depends on NUM_CHANNELS.
 
   // Beat valid and context at the root
   logic      [OUT_STAGE:1] valid_r;
