@@ -7,14 +7,14 @@ mkdir -p "$build"
 rm -f "$build"/*/*/cov.*.dat "$build/merged.dat"
 
 # Tests named in COVERAGE_SKIP (as NAME@SIZE) are left out and reported. By default
-# these are the full-size builds of the datapath, the interpolation slice and every
-# top-level test, which take most of the run's time. The datapath and the first two
-# top-level tests reached no further line or branch than the rest before the 8-tap
-# array; the other full-size runs were not measured in coverage.
-top_full=$(for dir in dv/unit/top_*/; do
-  grep -qw full "$dir/SIZES" 2>/dev/null && printf '%s@full ' "$(basename "$dir")"
+# these are the full-size builds, which took about half the run's CPU time, except
+# the delay generator's, whose branches for the full aperture the reduced build
+# cannot reach.
+full=$(for dir in dv/unit/*/; do
+  name=$(basename "$dir")
+  [ "$name" = delay_gen ] || printf '%s@full ' "$name"
 done)
-skip=${COVERAGE_SKIP-datapath@full interp_slice@full $top_full}
+skip=${COVERAGE_SKIP-$full}
 
 # Builds and runs share the machine as in make test. A failed build or run fails the
 # coverage run, but the data of the others is still merged and reported.
