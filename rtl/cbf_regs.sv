@@ -1,14 +1,14 @@
 // APB4 register file with the control pulses, status, interrupt, ring registers,
 // counters and the shadowed capture and interpolation settings
 
-// The address is decoded in the setup phase, and the read data, the error and the
-// write select are registered there, so a read returns the value of the setup cycle,
-// before any increment in that cycle. CTRL.ARM leaves as a pulse. When it is taken
-// (no arming in progress, the rule the capture unit applies too) the arming proceeds
-// with the epoch-start pulse, at once or, while the engine holds both coefficient
-// sets, once one of them is free. The epoch number steps with that pulse, the engine
-// copies the shadow coefficients on it, and capture takes its settings again if the
-// arming had to wait.
+// The address is decoded in the setup phase, and the read data, the error, the write
+// select and the write data are registered there, so a read returns the value of the
+// setup cycle, before any increment in that cycle. CTRL.ARM leaves as a pulse. When it
+// is taken (no arming in progress, the rule the capture unit applies too) the arming
+// proceeds with the epoch-start pulse, at once or, while the engine holds both
+// coefficient sets, once one of them is free. The epoch number steps with that pulse,
+// the engine copies the shadow coefficients on it, and capture takes its settings again
+// if the arming had to wait.
 module cbf_regs
   import cbf_pkg::*;
 #(
@@ -144,6 +144,9 @@ module cbf_regs
   localparam int PERF_STALL_DELAY = 16;
   localparam int PERF_IDLE = 17;
   localparam int NUM_EVENT_COUNTERS = PERF_CYCLES;
+  localparam logic [NUM_COUNTERS-1:0] WIDE_INCREMENT = NUM_COUNTERS'(
+      (1 << CNT_DROP_RING) | (1 << CNT_DROP_FIFO) | (1 << CNT_DISCARDED) | (1 << CNT_IGNORED) |
+      (1 << CNT_CAPTURE_SAT) | (1 << CNT_OUT_SAT));
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [COUNTER_W-1:0] counter_t;
@@ -234,6 +237,8 @@ module cbf_regs
   logic                                                          setup;
   logic                                                          access;
   logic                                                          write_full;
+  logic                                                          write_due_r;
+  logic        [                APB_DATA_W-1:0]                  write_data_r;
   word_t                                                         setup_word;
   logic        [                   INDEX_W-1:0]                  setup_index;
   logic        [                APB_DATA_W-1:0]                  read_data;
@@ -302,9 +307,25 @@ module cbf_regs
   logic        [               TAP_INDEX_W-1:0]                  write_tap;
 
   // Phases of a transfer
-  assign setup = i_psel && !i_penable;
+  assign setup  = i_psel && !i_penable;
   assign access = i_psel && i_penable && o_pready;
-  assign write_full = access && i_pwrite && (i_pstrb == {STRB_W{1'b1}});
+
+  // A full write is taken in the setup phase and applied at the end of the access
+  // phase, which APB puts right behind it with the same direction, strobes and data.
+  // The late port enable then reaches no write enable.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_due_r <= 1'b0;
+    end else begin
+      write_due_r <= setup && i_pwrite && (i_pstrb == {STRB_W{1'b1}});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (setup) write_data_r <= i_pwdata;
+  end
+
+  assign write_full = write_due_r;
   assign setup_word = i_paddr[APB_ADDR_W-1:2];
 
   // Array indices of the setup address
@@ -466,10 +487,10 @@ module cbf_regs
       disarm_r <= 1'b0;
       resume_r <= 1'b0;
       if (write_select == SEL_CTRL) begin
-        enable_r <= i_pwdata[CTRL_ENABLE];
-        arm_r    <= i_pwdata[CTRL_ARM];
-        disarm_r <= i_pwdata[CTRL_DISARM] && !i_pwdata[CTRL_ARM];
-        resume_r <= i_pwdata[CTRL_RESUME];
+        enable_r <= write_data_r[CTRL_ENABLE];
+        arm_r    <= write_data_r[CTRL_ARM];
+        disarm_r <= write_data_r[CTRL_DISARM] && !write_data_r[CTRL_ARM];
+        resume_r <= write_data_r[CTRL_RESUME];
       end
     end
   end
@@ -486,9 +507,9 @@ module cbf_regs
   assign irq_set[IRQ_DROP] = i_irq_drop;
   assign irq_set[IRQ_DISCARD] = i_discard_done && (i_discard_count != '0);
   assign irq_set[IRQ_ERROR] = i_irq_error;
-  assign irq_clear = (write_select == SEL_IRQ_STATUS) ? i_pwdata[IRQ_W-1:0] : '0;
+  assign irq_clear = (write_select == SEL_IRQ_STATUS) ? write_data_r[IRQ_W-1:0] : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
-  assign irq_enable_nxt = (write_select == SEL_IRQ_ENABLE) ? i_pwdata[IRQ_W-1:0] : irq_enable_r;
+  assign irq_enable_nxt = (write_select == SEL_IRQ_ENABLE) ? write_data_r[IRQ_W-1:0] : irq_enable_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -519,16 +540,16 @@ module cbf_regs
       cpl_tail_r       <= '0;
     end else begin
       case (write_select)
-        SEL_ACQ_BASE_LOW: acq_base_low_r <= i_pwdata[APB_DATA_W-1:ACQ_BASE_LSB];
-        SEL_ACQ_BASE_HIGH: acq_base_high_r <= i_pwdata[BASE_HIGH_W-1:0];
-        SEL_DESC_BASE_LOW: desc_base_low_r <= i_pwdata[APB_DATA_W-1:RING_BASE_LSB];
-        SEL_DESC_BASE_HIGH: desc_base_high_r <= i_pwdata[BASE_HIGH_W-1:0];
-        SEL_DESC_SIZE: desc_size_r <= i_pwdata[RING_W-1:0];
-        SEL_DESC_TAIL: desc_tail_r <= i_pwdata[RING_W-1:0];
-        SEL_CPL_BASE_LOW: cpl_base_low_r <= i_pwdata[APB_DATA_W-1:RING_BASE_LSB];
-        SEL_CPL_BASE_HIGH: cpl_base_high_r <= i_pwdata[BASE_HIGH_W-1:0];
-        SEL_CPL_SIZE: cpl_size_r <= i_pwdata[RING_W-1:0];
-        SEL_CPL_TAIL: cpl_tail_r <= i_pwdata[RING_W-1:0];
+        SEL_ACQ_BASE_LOW: acq_base_low_r <= write_data_r[APB_DATA_W-1:ACQ_BASE_LSB];
+        SEL_ACQ_BASE_HIGH: acq_base_high_r <= write_data_r[BASE_HIGH_W-1:0];
+        SEL_DESC_BASE_LOW: desc_base_low_r <= write_data_r[APB_DATA_W-1:RING_BASE_LSB];
+        SEL_DESC_BASE_HIGH: desc_base_high_r <= write_data_r[BASE_HIGH_W-1:0];
+        SEL_DESC_SIZE: desc_size_r <= write_data_r[RING_W-1:0];
+        SEL_DESC_TAIL: desc_tail_r <= write_data_r[RING_W-1:0];
+        SEL_CPL_BASE_LOW: cpl_base_low_r <= write_data_r[APB_DATA_W-1:RING_BASE_LSB];
+        SEL_CPL_BASE_HIGH: cpl_base_high_r <= write_data_r[BASE_HIGH_W-1:0];
+        SEL_CPL_SIZE: cpl_size_r <= write_data_r[RING_W-1:0];
+        SEL_CPL_TAIL: cpl_tail_r <= write_data_r[RING_W-1:0];
         default: ;
       endcase
     end
@@ -553,15 +574,15 @@ module cbf_regs
       interp_r     <= '0;
     end else begin
       case (write_select)
-        SEL_ACQ_LENGTH: acq_length_r <= i_pwdata[LEN_W-1:0];
-        SEL_OFFSET: offset_r[index_r[CHANNEL_W-1:0]] <= i_pwdata[SAMPLE_W-1:0];
+        SEL_ACQ_LENGTH: acq_length_r <= write_data_r[LEN_W-1:0];
+        SEL_OFFSET: offset_r[index_r[CHANNEL_W-1:0]] <= write_data_r[SAMPLE_W-1:0];
         SEL_MASK: begin
           mask_r[index_r[MASK_INDEX_W-1:0]*APB_DATA_W+:MASK_WORD_BITS] <=
-              i_pwdata[MASK_WORD_BITS-1:0];
+              write_data_r[MASK_WORD_BITS-1:0];
         end
-        SEL_EQ: eq_r[index_r[EQ_INDEX_W-1:0]] <= i_pwdata[COEF_W-1:0];
+        SEL_EQ: eq_r[index_r[EQ_INDEX_W-1:0]] <= write_data_r[COEF_W-1:0];
         SEL_INTERP: begin
-          interp_r[write_phase][write_tap] <= i_pwdata[COEF_W-1:0];
+          interp_r[write_phase][write_tap] <= write_data_r[COEF_W-1:0];
         end
         default: ;
       endcase
@@ -650,12 +671,33 @@ module cbf_regs
   assign counter_inc[PERF_STALL_OUT] = count_t'(perf_causes[4]);
   assign counter_inc[PERF_IDLE] = count_t'(perf_causes[5]);
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      counter_r <= '0;
-    end else begin
-      for (int k = 0; k < NUM_COUNTERS; k++) begin
-        counter_r[k] <= counter_r[k] + counter_t'(counter_inc[k]);
+  // Increments of more than one come late in the cycle from other units, so they are
+  // registered ahead of their add and reach the count one cycle later. A single event
+  // only selects the count plus one, which keeps the cycle accounting exact.
+  for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
+    if (WIDE_INCREMENT[k]) begin : g_wide
+      count_t inc_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          inc_r        <= '0;
+          counter_r[k] <= '0;
+        end else begin
+          inc_r        <= counter_inc[k];
+          counter_r[k] <= counter_r[k] + counter_t'(inc_r);
+        end
+      end
+    end else begin : g_event
+      counter_t plus_one;
+
+      assign plus_one = counter_r[k] + 1'b1;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          counter_r[k] <= '0;
+        end else if (counter_inc[k][0]) begin
+          counter_r[k] <= plus_one;
+        end
       end
     end
   end
@@ -684,6 +726,11 @@ module cbf_regs
       i_pstrb
   ))))
   else $error("APB address, direction or write data changed during a transfer");
+
+  a_write_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_due_r |-> access && i_pwrite &&
+    i_pwdata == write_data_r)
+  else $error("register write taken outside the access phase of its transfer");
 
   a_apb_zero_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable |-> o_pready)

@@ -26,9 +26,15 @@ constexpr int kNumCauses = 6;
 // Busy and the idle causes, of which exactly one counts with every counted cycle
 constexpr int kCauseCounters[kNumCauses] = {11, 12, 14, 16, 15, 17};
 constexpr int kIrqBits = 5;
+constexpr int kCntDropRing = 1;
+constexpr int kCntDropFifo = 2;
 constexpr int kCntDiscarded = 4;
 constexpr int kCntIgnored = 5;
 constexpr int kCntCaptureSat = 6;
+constexpr int kCntOutSat = 7;
+// Counters whose increment may exceed one reach the count a cycle after their input
+constexpr int kWideCounters[] = {kCntDropRing, kCntDropFifo, kCntDiscarded,
+                                 kCntIgnored,  kCntCaptureSat, kCntOutSat};
 constexpr uint32_t kCountMask = 0xFFFFu;
 constexpr int kNumCoefs = CBF_INTERP_SETS * CBF_INTERP_TAPS;
 constexpr uint32_t kAcqLengthReset = 2560;
@@ -234,6 +240,8 @@ struct Checker {
   uint32_t eq[3] = {1024, 0, 0};
   uint32_t interp[kNumCoefs] = {};
   uint32_t counter[kNumCounters] = {};
+  // Increments of the wide counters taken in the previous cycle
+  uint32_t wide_inc[kNumCounters] = {};
   // PERF_CYCLES and the causes count one cycle behind CTRL.ENABLE
   uint32_t perf_enable = 0;
   // First cycle from which the cycle counters hold still, or -1 while they run
@@ -280,6 +288,7 @@ struct Checker {
     eq[1] = eq[2] = 0;
     std::fill(std::begin(interp), std::end(interp), 0u);
     std::fill(std::begin(counter), std::end(counter), 0u);
+    std::fill(std::begin(wide_inc), std::end(wide_inc), 0u);
     perf_enable = 0;
     frozen_since = -1;
     std::fill(std::begin(split_cycle), std::end(split_cycle), -1L);
@@ -293,6 +302,13 @@ struct Checker {
     block_ctrl_due = false;
   }
 
+  static bool is_wide(int k) {
+    for (int j : kWideCounters) {
+      if (j == k) return true;
+    }
+    return false;
+  }
+
   static bool is_cause(int k) {
     for (int j : kCauseCounters) {
       if (j == k) return true;
@@ -304,6 +320,7 @@ struct Checker {
   uint32_t increment(int k, const Cycle& c) const {
     if (k == kPerfCycles) return perf_enable;
     if (is_cause(k)) return perf_enable ? c.inc[k] : 0u;
+    if (is_wide(k)) return wide_inc[k];
     return c.inc[k];
   }
 
@@ -734,6 +751,7 @@ struct Checker {
       if (next < counter[k]) cover[kCovWrap]++;
       counter[k] = next;
     }
+    for (int k : kWideCounters) wide_inc[k] = c.inc[k];
     perf_enable = enable_now;
     if (perf_enable) {
       frozen_since = -1;
