@@ -37,16 +37,29 @@ module cbf_delay_setup
   localparam int DSQ_LO_W = 24;
   localparam int DSQ_HI_W = DSQ_CALC_W - DSQ_LO_W;
 
+  // (m k)^2 = (m k)(m k)_high 2^MK_LO_W + (m k)(m k)_low, two narrow products
+  localparam int MK_LO_W = (MK_W + 1) / 2;
+  localparam int MK_HI_W = MK_W - MK_LO_W;
+  localparam int MKSQ_LO_W = MK_W + MK_LO_W;
+  localparam int MKSQ_HI_W = MK_W + MK_HI_W;
+  localparam int DSQ_HIGH_SHIFT = MK_LO_W - 8;
+
   // THR = min(ceil(m 4 F k / 2^16), 4096) = min(ceil(m k F / 2^14), 4096)
   localparam int THR_SHIFT = 14;
   localparam int THR_RAW_W = MKF_W - THR_SHIFT + 1;
   localparam int THR_MAX = MAX_SAMPLES;
 
   // S = (k sin + 2^10) >>> 11
-  localparam int KSIN_W = SCALE_W + TRIG_W;
   localparam int SLOPE_SHIFT = 11;
   localparam int SLOPE_LO_W = 24;
   localparam int SLOPE_HI_W = SLOPE_W - SLOPE_LO_W;
+
+  // k sin = k sin_high 2^SIN_LO_W + k sin_low, with the low half of the sine unsigned
+  localparam int SIN_LO_W = TRIG_W / 2;
+  localparam int SIN_HI_W = TRIG_W - SIN_LO_W;
+  localparam int KSIN_LO_W = SCALE_W + SIN_LO_W;
+  localparam int KSIN_HI_W = SCALE_W + 1 + SIN_HI_W;
+  localparam int SLOPE_HIGH_SHIFT = SIN_LO_W - SLOPE_SHIFT;
 
   // Sequencer
   logic [1:0] pending_r;
@@ -76,20 +89,27 @@ module cbf_delay_setup
   fnum_t operand_fnum_r;
   trig_t operand_sin_r;
   logic [MK_W-1:0] mk_r;
-  logic signed [KSIN_W-1:0] ksin_r;
+  // Bits below the slope rounding bit do not reach the result
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [KSIN_LO_W-1:0] ksin_lo_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [KSIN_HI_W-1:0] ksin_hi_r;
   // Bits below the DSQ rounding bit do not reach the result
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [MKSQ_W-1:0] mksq_r;
+  logic [MKSQ_LO_W-1:0] mksq_lo_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [MKSQ_HI_W-1:0] mksq_hi_r;
   logic [MKF_W-1:0] mkf_r;
   logic [SLOPE_LO_W-1:0] slope_lo_r;
   logic slope_carry_r;
-  logic [SLOPE_HI_W-1:0] ksin_hi_r;
+  logic [SLOPE_HI_W-1:0] slope_hi_r;
   logic [THR_RAW_W-1:0] thr_raw_r;
   logic [DSQ_LO_W-1:0] dsq_lo_r;
   logic dsq_carry_r;
-  logic [DSQ_HI_W-1:0] mksq_hi_r;
+  logic [DSQ_HI_W-1:0] dsq_hi_r;
 
+  logic [SLOPE_W-1:0] ksin_high_part;
+  logic [DSQ_CALC_W-1:0] mksq_high_part;
   logic [THR_RAW_W-1:0] thr_raw;
   logic [DSQ_LO_W:0] dsq_lo_sum;
   logic [SLOPE_LO_W:0] slope_lo_sum;
@@ -165,32 +185,42 @@ module cbf_delay_setup
     operand_sin_r <= i_cfg[bank_r].angle[index_r[ANGLE_W-1:0]].sin;
   end
 
-  // m k and k sin
+  // m k and the two halves of k sin
   always_ff @(posedge i_clk) begin
-    mk_r   <= MK_W'(operand_tag_r.index[HALF_W-1:0] * operand_k_r);
-    ksin_r <= $signed({1'b0, operand_k_r}) * operand_sin_r;
+    mk_r      <= MK_W'(operand_tag_r.index[HALF_W-1:0] * operand_k_r);
+    ksin_lo_r <= operand_k_r * operand_sin_r[SIN_LO_W-1:0];
+    ksin_hi_r <= $signed({1'b0, operand_k_r}) * $signed(operand_sin_r[TRIG_W-1:SIN_LO_W]);
   end
 
-  // (m k)^2, m k F and the low half of the slope rounding
-  assign slope_lo_sum = {1'b0, ksin_r[SLOPE_SHIFT+:SLOPE_LO_W]} + (SLOPE_LO_W + 1)'(ksin_r[SLOPE_SHIFT-1]);
+  // Halves of (m k)^2, m k F and the low half of the slope rounding
+  // S = (k sin + 2^10) >>> 11 = k sin_high 2^1 + ((k sin_low + 2^10) >> 11), so the
+  // high product enters the split add at its own weight.
+  assign ksin_high_part = SLOPE_W'(ksin_hi_r) << SLOPE_HIGH_SHIFT;
+  assign slope_lo_sum = {1'b0, ksin_high_part[SLOPE_LO_W-1:0]} +
+      (SLOPE_LO_W + 1)'(ksin_lo_r[KSIN_LO_W-1:SLOPE_SHIFT]) +
+      (SLOPE_LO_W + 1)'(ksin_lo_r[SLOPE_SHIFT-1]);
 
   always_ff @(posedge i_clk) begin
-    mksq_r <= mk_r * mk_r;
+    mksq_lo_r <= mk_r * mk_r[MK_LO_W-1:0];
+    mksq_hi_r <= mk_r * mk_r[MK_W-1:MK_LO_W];
     mkf_r <= mk_r * operand_fnum_r;
     slope_lo_r <= slope_lo_sum[SLOPE_LO_W-1:0];
     slope_carry_r <= slope_lo_sum[SLOPE_LO_W];
-    ksin_hi_r <= SLOPE_HI_W'($signed(ksin_r[KSIN_W-1:SLOPE_SHIFT+SLOPE_LO_W]));
+    slope_hi_r <= ksin_high_part[SLOPE_W-1:SLOPE_LO_W];
   end
 
-  // Ceiling of the threshold and the low half of the DSQ rounding
+  // Ceiling of the threshold and the low half of the DSQ rounding, where likewise
+  // DSQ = (m k)(m k)_high 2^(MK_LO_W - 8) + (((m k)(m k)_low + 2^7) >> 8)
   assign thr_raw = THR_RAW_W'(mkf_r[MKF_W-1:THR_SHIFT]) + THR_RAW_W'(|mkf_r[THR_SHIFT-1:0]);
-  assign dsq_lo_sum = {1'b0, mksq_r[8+:DSQ_LO_W]} + (DSQ_LO_W + 1)'(mksq_r[7]);
+  assign mksq_high_part = DSQ_CALC_W'(mksq_hi_r) << DSQ_HIGH_SHIFT;
+  assign dsq_lo_sum = {1'b0, mksq_high_part[DSQ_LO_W-1:0]} +
+      (DSQ_LO_W + 1)'(mksq_lo_r[MKSQ_LO_W-1:8]) + (DSQ_LO_W + 1)'(mksq_lo_r[7]);
 
   always_ff @(posedge i_clk) begin
     thr_raw_r <= thr_raw;
     dsq_lo_r <= dsq_lo_sum[DSQ_LO_W-1:0];
     dsq_carry_r <= dsq_lo_sum[DSQ_LO_W];
-    mksq_hi_r <= mksq_r[MKSQ_W-1-:DSQ_HI_W];
+    dsq_hi_r <= mksq_high_part[DSQ_CALC_W-1:DSQ_LO_W];
   end
 
   // Table writes
@@ -203,12 +233,12 @@ module cbf_delay_setup
   always_ff @(posedge i_clk) begin
     if (slope_write) begin
       slope_r[square_tag_r.bank][square_tag_r.index[ANGLE_W-1:0]] <= {
-        ksin_hi_r + SLOPE_HI_W'(slope_carry_r), slope_lo_r
+        slope_hi_r + SLOPE_HI_W'(slope_carry_r), slope_lo_r
       };
     end
     if (round_tag_r.valid && round_tag_r.index <= INDEX_W'(HALF_APERTURE)) begin
       dsq_r[round_tag_r.bank][round_tag_r.index[HALF_W-1:0]] <= {
-        mksq_hi_r + DSQ_HI_W'(dsq_carry_r), dsq_lo_r
+        dsq_hi_r + DSQ_HI_W'(dsq_carry_r), dsq_lo_r
       };
       if (round_tag_r.index != '0) begin
         thr_r[round_tag_r.bank][round_tag_r.index[HALF_W-1:0]] <=
@@ -228,6 +258,14 @@ module cbf_delay_setup
         assign o_dsq[b][m] = DSQ_W'(dsq_r[b][m]);
       end
     end
+  end
+
+  // Parameter checks
+  if (SIN_LO_W < SLOPE_SHIFT || KSIN_LO_W - SLOPE_SHIFT > SLOPE_LO_W) begin : g_bad_slope_split
+    $error("cbf_delay_setup: the sine split does not fit the slope rounding");
+  end
+  if (MK_LO_W < 8 || MKSQ_LO_W - 8 > DSQ_LO_W) begin : g_bad_square_split
+    $error("cbf_delay_setup: the square split does not fit the DSQ rounding");
   end
 
   // A ready bank has no load queued
