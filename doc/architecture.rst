@@ -205,7 +205,9 @@ Delay generator (``cbf_delay_gen``)
 
 The table of a band is its 8 rows by 64 offsets of ``{rx8, w}``. Tables are built
 one band ahead into two buffers, so a band can be prepared while the previous one
-runs. Slice ``e`` reads ring position ``e mod 64``.
+runs. Slice ``e`` reads ring position ``e mod 64``. The ring's rotate enables and its
+buffer select each come from one register per group of ``GROUP_CHANNELS`` positions,
+so no flop loads the whole ring.
 
 Channel buffers (``cbf_chbuf``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -46,6 +46,9 @@ module cbf_delay_gen
   localparam int ACCEPT_AGE = (RELEASE_AGE - BUILD_LEAD > 1) ? RELEASE_AGE - BUILD_LEAD : 1;
   localparam int AGE_W = $clog2(RELEASE_AGE + 1);
 
+  // Ring positions per copy of the ring controls
+  localparam int RING_GROUPS = (APERTURE + GROUP_CHANNELS - 1) / GROUP_CHANNELS;
+
   // Derived tables
   logic [1:0][HALF_APERTURE:1][THR_W-1:0] thr;
   logic [1:0][HALF_APERTURE:0][DSQ_W-1:0] dsq;
@@ -93,7 +96,8 @@ module cbf_delay_gen
   logic out_valid_r;
   beat_ctx_t out_ctx_r;
   logic out_buf_r;
-  logic [1:0] rotate;
+  logic [RING_GROUPS-1:0][1:0] rotate;
+  logic [RING_GROUPS-1:0] ring_buf;
   slope_t issue_slope;
 
   // Per-bank tables
@@ -235,12 +239,34 @@ module cbf_delay_gen
   assign o_valid = out_valid_r;
   assign o_ctx   = out_ctx_r;
 
-  // Ring
-  for (genvar b = 0; b < 2; b++) begin : g_rotate
-    assign rotate[b] = out_valid_r && (out_buf_r == 1'(b)) && !out_ctx_r.final_cycle;
+  // Ring controls, one copy per group of positions
+  // Each group's rotate enables and output select come from registers of their own,
+  // which are kept apart in synthesis because together they load every ring entry.
+  for (genvar g = 0; g < RING_GROUPS; g++) begin : g_ring_group
+    (* keep *) logic [1:0] rotate_r;
+    (* keep *) logic buf_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rotate_r <= '0;
+      end else begin
+        for (int b = 0; b < 2; b++) begin
+          rotate_r[b] <= beat_valid_r && (beat_buf_r == 1'(b)) && !beat_ctx_r.final_cycle;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      buf_r <= beat_buf_r;
+    end
+
+    assign rotate[g]   = rotate_r;
+    assign ring_buf[g] = buf_r;
   end
 
-  cbf_delay_table u_table (
+  cbf_delay_table #(
+      .GROUPS(RING_GROUPS)
+  ) u_table (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_weight_valid(weight_valid),
@@ -253,7 +279,7 @@ module cbf_delay_gen
       .i_rx_m        (rx_m),
       .i_rx          (rx),
       .i_rotate      (rotate),
-      .i_ring_buf    (out_buf_r),
+      .i_ring_buf    (ring_buf),
       .o_ring        (o_ring)
   );
 
@@ -308,6 +334,15 @@ module cbf_delay_gen
     // Buffer states
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(full_r[b] && running_r[b]));
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(full_r[b] && filling_r[b]));
+  end
+
+  // Every copy of the ring controls follows the output stage
+  for (genvar g = 0; g < RING_GROUPS; g++) begin : g_ring_assert
+    for (genvar b = 0; b < 2; b++) begin : g_buffer
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       rotate[g][b] == (out_valid_r && (out_buf_r == 1'(b)) && !out_ctx_r.final_cycle));
+    end
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> ring_buf[g] == out_buf_r);
   end
 
   // Beats of a band are consecutive

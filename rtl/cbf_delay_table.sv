@@ -9,7 +9,9 @@
 
 module cbf_delay_table
   import cbf_pkg::*;
-(
+#(
+    parameter int GROUPS = 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -26,11 +28,13 @@ module cbf_delay_table
     input half_t i_rx_m,
     input rx_t [NUM_DEPTHS-1:0] i_rx,
 
-    // Ring
-    input  logic       [         1:0]                 i_rotate,
-    input  logic                                      i_ring_buf,
+    // Ring, with one copy of the rotate and buffer select per group of positions
+    input  logic       [  GROUPS-1:0][           1:0] i_rotate,
+    input  logic       [  GROUPS-1:0]                 i_ring_buf,
     output dly_entry_t [APERTURE-1:0][NUM_DEPTHS-1:0] o_ring
 );
+
+  localparam int GROUP_POSITIONS = (APERTURE + GROUPS - 1) / GROUPS;
 
   dly_entry_t [1:0][APERTURE-1:0][NUM_DEPTHS-1:0] entry_r;
 
@@ -38,6 +42,7 @@ module cbf_delay_table
     for (genvar i = 0; i < APERTURE; i++) begin : g_position
       localparam int ABS_OFFSET = (i < HALF_APERTURE) ? i : APERTURE - i;
       localparam int PREVIOUS = (i + APERTURE - 1) % APERTURE;
+      localparam int GROUP = i / GROUP_POSITIONS;
 
       logic weight_write;
       logic rx_write;
@@ -48,7 +53,7 @@ module cbf_delay_table
 
       for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_depth
         always_ff @(posedge i_clk) begin
-          if (i_rotate[b]) begin
+          if (i_rotate[GROUP][b]) begin
             entry_r[b][i][j] <= entry_r[b][PREVIOUS][j];
           end else begin
             if (weight_write) begin
@@ -63,17 +68,22 @@ module cbf_delay_table
     end
   end
 
-  assign o_ring = entry_r[i_ring_buf];
-
-  // A rotating buffer is never written
-  for (genvar b = 0; b < 2; b++) begin : g_assert
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_rotate[b] |-> !(i_weight_valid && i_weight_buf == 1'(b)));
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_rotate[b] |-> !(i_rx_valid && i_rx_buf == 1'(b)));
+  for (genvar i = 0; i < APERTURE; i++) begin : g_out
+    assign o_ring[i] = entry_r[i_ring_buf[i/GROUP_POSITIONS]][i];
   end
 
-  // Only one buffer runs at a time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_rotate));
+  // A rotating buffer is never written
+  for (genvar g = 0; g < GROUPS; g++) begin : g_assert
+    for (genvar b = 0; b < 2; b++) begin : g_buffer
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       i_rotate[g][b] |-> !(i_weight_valid && i_weight_buf == 1'(b)));
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       i_rotate[g][b] |-> !(i_rx_valid && i_rx_buf == 1'(b)));
+    end
+
+    // Only one buffer runs at a time, and every group turns with the first
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_rotate[g]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rotate[g] == i_rotate[0]);
+  end
 
 endmodule
