@@ -952,7 +952,9 @@ Settled cases
    * - frame-domain reset while an arming waits for a coefficient set
      - depends on the core cycle in which the wait ends (the epoch number in
        ``STATUS`` advances). A wait that ends by the first core clock edge after the
-       frame clock edge that samples the reset sends the arming, and the reset ends
+       frame clock edge at which the frame domain takes the reset (the edge after the
+       one that samples ``i_frame_rst_n`` low, see Resets) sends the arming, and the
+       reset ends
        the new epoch as it ends any other (``STATUS`` shows the new epoch disarmed).
        A wait that ends later, up to the cycle in which the core side has taken the
        last row from before the reset, goes ahead, and capture arms once the frame
@@ -1091,7 +1093,15 @@ both domains are out of reset and a handshake across the FIFO completes, so a
 pointer seen across the crossing never jumps. No port accepts a transfer while the
 logic behind it is in reset: the APB port drives ``o_pready`` low and the AXI ports
 drive every ``VALID`` and ``READY`` low while ``i_rst_n`` is low, and frames are
-ignored while ``i_frame_rst_n`` is low.
+refused around a frame-domain reset as given below.
+
+The frame domain takes ``i_frame_rst_n`` through one register stage, so its logic
+enters and leaves reset one frame cycle after the pin. Frames are refused, and not
+counted, from the first frame clock edge that samples ``i_frame_rst_n`` low up to and
+including the first edge that samples it high again. For example, a reset held low for
+four frame clock edges refuses the frames of five edges. Rows of earlier frames,
+counts and commands still move between the domains at the edge that samples the pin
+low, and stop at the next one, where the frame domain takes the reset.
 
 Performance
 -----------

@@ -158,7 +158,12 @@ Resets
      - an APB access in the first core cycle after the frame reset
      - ``top_reset``
    * - ``start_after_frame_reset``
-     - a frame with a start in the first frame cycle after the frame reset
+     - a frame with a start in the first frame cycle after the frame reset, which
+       the frame domain refuses as it leaves reset
+     - ``top_reset``
+   * - ``start_after_frame_domain_reset``
+     - a frame with a start in the first frame cycle that the frame domain takes
+       after the frame reset
      - ``top_reset``
 
 Flow control

@@ -5,7 +5,8 @@
 // core side numbers the starts of each epoch. When the frame domain resets, the core
 // side serves the entries already in the FIFO, then closes the open acquisition and
 // the epoch with marks of its own, which also carry any start counted in the frame
-// domain whose entry never came.
+// domain whose entry never came. The frame domain takes its reset from a one-level
+// register tree, one frame cycle after the pin.
 
 module cbf_capture
   import cbf_pkg::*;
@@ -96,68 +97,97 @@ module cbf_capture
   localparam int ENTRY_W = $bits(entry_t);
 
   // Frame side
-  logic                   wr_link;
-  logic                   cmd_valid_frame;
-  logic                   cmd_ready_frame;
-  cmd_t                   cmd_frame;
-  entry_t                 push_entry;
-  logic                   push_valid;
-  logic                   push_ready;
-  logic                   count_valid_frame;
-  logic                   count_ready_frame;
-  counts_t                counts_frame;
-  seq_t                   starts_gray_frame;
+  logic                     frame_rst_n;
+  logic    [NUM_GROUPS-1:0] frame_group_rst_n;
+  logic                     frame_valid;
+  logic                     wr_link;
+  logic                     cmd_valid_frame;
+  logic                     cmd_ready_frame;
+  cmd_t                     cmd_frame;
+  entry_t                   push_entry;
+  logic                     push_valid;
+  logic                     push_ready;
+  logic                     count_valid_frame;
+  logic                     count_ready_frame;
+  counts_t                  counts_frame;
+  seq_t                     starts_gray_frame;
 
   // Core side
-  logic                   rd_link;
-  logic                   rd_lost;
-  logic                   rd_valid;
-  logic                   rd_ready;
-  entry_t                 rd_entry;
-  logic                   count_valid_core;
-  counts_t                counts_core;
-  logic                   count_valid_r;
-  counts_t                counts_r;
-  seq_t                   starts_gray_core;
-  seq_t                   starts_seen_r;
-  seq_t                   link_starts_r;
-  seq_t                   extra_lost_r;
+  logic                     rd_link;
+  logic                     rd_lost;
+  logic                     rd_valid;
+  logic                     rd_ready;
+  entry_t                   rd_entry;
+  logic                     count_valid_core;
+  counts_t                  counts_core;
+  logic                     count_valid_r;
+  counts_t                  counts_r;
+  seq_t                     starts_gray_core;
+  seq_t                     starts_seen_r;
+  seq_t                     link_starts_r;
+  seq_t                     extra_lost_r;
 
-  set_t                   set_r;
-  len_t                   length_decoded;
-  logic                   armed_r;
-  logic                   pending_arm_r;
-  logic                   pending_disarm_r;
-  logic                   disarm_held_r;
-  logic                   go_seen_r;
-  logic                   took_r;
-  logic                   end_due_r;
-  logic                   arm_waits;
-  logic                   arm_drop;
-  logic                   sent_r;
-  logic                   sent_arm_r;
-  logic                   cmd_done;
-  cmd_t                   cmd_core;
-  logic                   arm_take;
-  logic                   disarm_take;
-  logic                   launch_ok;
-  logic                   launch_arm;
-  logic                   launch_disarm;
-  logic                   launch_end;
-  logic    [EPOCHS_W-1:0] open_epochs_r;
-  logic                   synth_r;
-  logic                   acq_open_r;
-  logic                   acq_open_nxt;
-  logic    [   SEQ_W-1:0] seq_r;
-  logic                   out_load;
-  logic                   fifo_take;
-  logic                   synth_take;
-  logic                   entry_load;
-  entry_t                 entry_in;
-  entry_t                 synth_entry;
-  logic                   out_valid_r;
-  entry_t                 out_entry_r;
-  logic    [   SEQ_W-1:0] out_seq_r;
+  set_t                     set_r;
+  len_t                     length_decoded;
+  logic                     armed_r;
+  logic                     pending_arm_r;
+  logic                     pending_disarm_r;
+  logic                     disarm_held_r;
+  logic                     go_seen_r;
+  logic                     took_r;
+  logic                     end_due_r;
+  logic                     arm_waits;
+  logic                     arm_drop;
+  logic                     sent_r;
+  logic                     sent_arm_r;
+  logic                     cmd_done;
+  cmd_t                     cmd_core;
+  logic                     arm_take;
+  logic                     disarm_take;
+  logic                     launch_ok;
+  logic                     launch_arm;
+  logic                     launch_disarm;
+  logic                     launch_end;
+  logic    [  EPOCHS_W-1:0] open_epochs_r;
+  logic                     synth_r;
+  logic                     acq_open_r;
+  logic                     acq_open_nxt;
+  logic    [     SEQ_W-1:0] seq_r;
+  logic                     out_load;
+  logic                     fifo_take;
+  logic                     synth_take;
+  logic                     entry_load;
+  entry_t                   entry_in;
+  entry_t                   synth_entry;
+  logic                     out_valid_r;
+  entry_t                   out_entry_r;
+  logic    [     SEQ_W-1:0] out_seq_r;
+
+  // Frame-domain reset tree
+  // The pin is registered once for the domain's control and once per group of
+  // channels, so that no flop drives every reset load of the domain. The copies are
+  // kept apart in synthesis, and being reset flops they have no reset of their own.
+  (* keep *)logic                     frame_rst_r;
+
+  always_ff @(posedge i_frame_clk) begin
+    frame_rst_r <= i_frame_rst_n;
+  end
+
+  assign frame_rst_n = frame_rst_r;
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_frame_rst
+    (* keep *) logic rst_r;
+
+    always_ff @(posedge i_frame_clk) begin
+      rst_r <= i_frame_rst_n;
+    end
+
+    assign frame_group_rst_n[g] = rst_r;
+  end
+
+  // The domain takes the reset a cycle after the pin, so frames are refused from the
+  // edge that samples the pin low, which keeps that edge's frame out of the counts
+  assign frame_valid = i_frame_valid && i_frame_rst_n;
 
   // Frame-domain pipeline
   cbf_capture_frame #(
@@ -165,8 +195,9 @@ module cbf_capture
       .COUNT_W(COUNT_W)
   ) u_frame (
       .i_clk           (i_frame_clk),
-      .i_rst_n         (i_frame_rst_n),
-      .i_frame_valid   (i_frame_valid),
+      .i_rst_n         (frame_rst_n),
+      .i_group_rst_n   (frame_group_rst_n),
+      .i_frame_valid   (frame_valid),
       .i_frame_start   (i_frame_start),
       .i_frame_data    (i_frame_data),
       .i_link          (wr_link),
@@ -200,7 +231,7 @@ module cbf_capture
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (
       .i_wr_clk  (i_frame_clk),
-      .i_wr_rst_n(i_frame_rst_n),
+      .i_wr_rst_n(frame_rst_n),
       .o_wr_link (wr_link),
       .i_wr_valid(push_valid),
       .o_wr_ready(push_ready),
@@ -225,7 +256,7 @@ module cbf_capture
       .o_src_ready (cmd_done),
       .i_src_data  (cmd_core),
       .i_dst_clk   (i_frame_clk),
-      .i_dst_rst_n (i_frame_rst_n),
+      .i_dst_rst_n (frame_rst_n),
       .i_dst_enable(wr_link),
       .o_dst_valid (cmd_valid_frame),
       .i_dst_ready (cmd_ready_frame),
@@ -237,7 +268,7 @@ module cbf_capture
       .WIDTH($bits(counts_t))
   ) u_count_bus (
       .i_src_clk   (i_frame_clk),
-      .i_src_rst_n (i_frame_rst_n),
+      .i_src_rst_n (frame_rst_n),
       .i_src_enable(wr_link),
       .i_src_valid (count_valid_frame),
       .o_src_ready (count_ready_frame),
@@ -476,6 +507,13 @@ module cbf_capture
   assign o_entry_data      = out_entry_r.data;
   assign o_entry_epoch_end = out_entry_r.epoch_end;
   assign o_entry_seq       = out_seq_r;
+
+  // Reset tree: every copy follows the pin by one frame cycle
+  a_frame_rst_tree :
+  assert property (@(posedge i_frame_clk) 1'b1 ##1 1'b1 |-> frame_rst_n == $past(
+      i_frame_rst_n
+  ) && frame_group_rst_n == {NUM_GROUPS{frame_rst_n}})
+  else $error("frame reset tree copy differs from the delayed pin");
 
   // Stream and arming rules
   a_entry_held :

@@ -13,6 +13,8 @@ module cbf_capture_frame
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    // Reset copies of the channel groups
+    input  logic    [  NUM_GROUPS-1:0] i_group_rst_n,
     // Converter input
     input  logic                       i_frame_valid,
     input  logic                       i_frame_start,
@@ -191,15 +193,23 @@ module cbf_capture_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       length_r <= LENGTH_RESET;
-      offset_r <= '0;
-      mask_r   <= '0;
       eq_r     <= '0;
       eq_r[0]  <= EQ_UNITY;
     end else if (cmd_take && i_cmd_arm) begin
       length_r <= i_cmd_length;
-      offset_r <= i_cmd_offset;
-      mask_r   <= i_cmd_mask;
       eq_r     <= i_cmd_eq;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel_set
+    always_ff @(posedge i_clk) begin
+      if (!i_group_rst_n[c/GROUP_CHANNELS]) begin
+        offset_r[c] <= '0;
+        mask_r[c]   <= 1'b0;
+      end else if (cmd_take && i_cmd_arm) begin
+        offset_r[c] <= i_cmd_offset[c];
+        mask_r[c]   <= i_cmd_mask[c];
+      end
     end
   end
 
@@ -391,21 +401,22 @@ module cbf_capture_frame
     end
   end
 
-  // Saturation count, one adder level per stage
+  // Saturation count, one adder level per stage, each node reset by the group of its
+  // first channel
   for (genvar level = 0; level <= POP_LEVELS; level++) begin : g_pop
     localparam int NODES = NUM_CHANNELS >> level;
     logic [level:0] node_r[NODES];
     if (level == 0) begin : g_leaf
       always_ff @(posedge i_clk) begin
         for (int i = 0; i < NODES; i++) begin
-          if (!i_rst_n) node_r[i] <= '0;
+          if (!i_group_rst_n[i/GROUP_CHANNELS]) node_r[i] <= '0;
           else node_r[i] <= e5_ctl_r.member && e5_sat_r[i];
         end
       end
     end else begin : g_node
       always_ff @(posedge i_clk) begin
         for (int i = 0; i < NODES; i++) begin
-          if (!i_rst_n) node_r[i] <= '0;
+          if (!i_group_rst_n[(i<<level)/GROUP_CHANNELS]) node_r[i] <= '0;
           else
             node_r[i] <= (level + 1)'(g_pop[level-1].node_r[2*i])
                         + (level + 1)'(g_pop[level-1].node_r[2*i+1]);

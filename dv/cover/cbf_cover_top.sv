@@ -16,10 +16,15 @@ module cbf_cover_top (
   apb_after_frame_reset :
   cover property (@(posedge i_clk) !i_frame_rst_n ##1 i_frame_rst_n && i_psel);
 
-  // A frame with a start in the first frame cycle after a frame reset
+  // A frame with a start in the first frame cycle after a frame reset, which the
+  // frame domain refuses, and in the first one it takes
   start_after_frame_reset :
   cover property (@(posedge i_frame_clk)
     !i_frame_rst_n ##1 i_frame_rst_n && i_frame_valid && i_frame_start);
+
+  start_after_frame_domain_reset :
+  cover property (@(posedge i_frame_clk)
+    !i_frame_rst_n ##1 i_frame_rst_n ##1 i_frame_rst_n && i_frame_valid && i_frame_start);
 
 endmodule
 

@@ -555,7 +555,10 @@ void Harness::frame_reset(int frames) {
   reset.frames = length;
   reset.start_in_fill = true;  // frames arriving during the reset are ignored
   frames_.append(reset);
-  idle_frames(3, true, true);  // a start in the first frame after the reset, while disarmed
+  // A start in the frame that the domain refuses as it leaves reset, and another in the
+  // first frame it takes, while disarmed
+  idle_frames(1, true, true);
+  idle_frames(3, true, true);
 
   // Record hand-backs wait, so the APB port is free when the reset ends
   hold_posts_ = true;
@@ -695,9 +698,12 @@ Frame Harness::frame_cycle() {
     return f;
   }
   if (frame_rst_driven_) {
+    // The frame domain takes its reset one frame cycle after the pin, so it refuses
+    // the frame of the first edge that samples the release too
     frame_rst_driven_ = false;
     released_frame_ = frame_edges_;
     released_core_ = now_;
+    return f;
   }
   model_.frame(f.valid, f.start, frames_.data());
   model_warnings("frame");

@@ -86,6 +86,15 @@ module tb_top_harness;
     forever #(FRAME_HALF) frame_clk = !frame_clk;
   end
 
+  // The frame domain takes its reset from a register stage, which holds no known value
+  // until the first frame clock edge has loaded the pin, so assertions start after it
+  initial begin
+    $assertoff;
+    @(posedge frame_clk);
+    @(negedge frame_clk);
+    $asserton;
+  end
+
   // Core side: sample the block's outputs at the edge, drive the next values after it
   int                  apb_out        [       4];
   int                  rf_ctl         [PORT_OUT];

@@ -124,6 +124,7 @@ module tb_capture;
     cap_length = 16;
     core_cycle = 0;
     frame_reset_teen = 1'b0;
+    frame_rst_late_n = 1'b0;
     frame_cycle = 0;
     first_start_time = 0;
     first_row_time = 0;
@@ -136,6 +137,15 @@ module tb_capture;
     phase = $urandom_range(FRAME_HALF * 2 - 1);
     repeat (phase) #1;
     forever #(FRAME_HALF) frame_clk = !frame_clk;
+  end
+
+  // The frame domain takes its reset from a register stage, which holds no known value
+  // until the first frame clock edge has loaded the pin, so assertions start after it
+  initial begin
+    $assertoff;
+    @(posedge frame_clk);
+    @(negedge frame_clk);
+    $asserton;
   end
 
   always #(CORE_HALF) clk = !clk;
@@ -179,17 +189,22 @@ module tb_capture;
   );
 
   // Frame monitor: framing at an edge uses the frame on the port and the arm state
-  // from before the edge
+  // from before the edge. The frame domain takes its reset one frame cycle after the
+  // pin, so the frame of the first edge that samples the pin high again is refused too.
   logic    frame_reset_teen;
+  logic    frame_rst_late_n;
   longint  frame_cycle;
   realtime first_start_time;
 
   always @(posedge frame_clk) begin
     int data[NC];
     frame_cycle <= frame_cycle + 1;
+    frame_rst_late_n <= frame_rst_n;
     if (!frame_rst_n) begin
       if (!frame_reset_teen) cap_frame_reset();
       frame_reset_teen <= 1'b1;
+    end else if (!frame_rst_late_n) begin
+      frame_reset_teen <= 1'b0;
     end else begin
       frame_reset_teen <= 1'b0;
       for (int c = 0; c < NC; c++) data[c] = int'(signed'(frame_data[c*SAMPLE_W+:SAMPLE_W]));
@@ -208,7 +223,7 @@ module tb_capture;
   int   disarm_commands = 0;
 
   always @(posedge frame_clk) begin
-    if (!frame_rst_n || !dut.wr_link) begin
+    if (!frame_rst_late_n || !dut.wr_link) begin
       command_found_armed <= 1'b0;
     end else if (dut.u_frame.i_cmd_valid && dut.u_frame.o_cmd_ready) begin
       if (!dut.u_frame.i_cmd_arm && !command_found_armed)

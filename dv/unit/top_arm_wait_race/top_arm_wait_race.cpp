@@ -234,9 +234,9 @@ int64_t run_trial(top::Harness& h, const top::Setup& s, const Trial& trial, int6
   }
   const uint64_t edge_count = h.frames().frames();
   h.wait_until("frame edge", 100, [&h, edge_count] { return h.frames().frames() != edge_count; });
-  // The frame edge after the next one is the first to sample the reset, between 14.4 and
-  // 15.4 core cycles from here
-  const uint64_t reset_at = h.cycle() + 15;
+  // The frame edge after the next one is the first to sample the reset, and the frame
+  // domain takes it one frame edge later, between 22.1 and 23.1 core cycles from here
+  const uint64_t reset_at = h.cycle() + 23;
   tally.ignored_allowed += recent_ignored(h, *counts);
   h.frame_reset(kResetFrames);
   h.wait_frames();
