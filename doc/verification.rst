@@ -246,8 +246,9 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
      - both
      - frame-domain capture against the model: framing, offset, mask, equalizer,
        saturation, lost starts, the set crossing at arming, a frame reset alone while
-       armed or disarmed, and that every ``DISARM`` reaching the frame domain finds
-       capture armed there
+       armed or disarmed with the frames it refuses and does not count (from the edge
+       that samples the pin low through the first that samples it high), and that
+       every ``DISARM`` reaching the frame domain finds capture armed there
    * - ``capture_writer``
      - both
      - the entry stream into slots through an AXI write memory with stalls and error
