@@ -149,14 +149,15 @@ module cbf_interp_array
     localparam int FIRST = group * GROUP_CHANNELS;
     localparam int RING = FIRST % APERTURE;
 
-    // Copies of the beat
-    logic                                       valid_copy_r;
+    // Copies of the beat. Every copy is kept, because synthesis would otherwise
+    // merge the equal registers of all groups back into one.
+    (* keep *)logic                                       valid_copy_r;
     logic                                       valid_delay_r;
-    pair_t                                      pair_copy_r;
-    pos_t                                       pos_off_copy_r;
-    len_t                                       length_copy_r;
-    base_t [    NUM_DEPTHS-1:0][           1:0] base_copy_r;
-    rx_t   [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0] rx_copy_r;
+    (* keep *)pair_t                                      pair_copy_r;
+    (* keep *)pos_t                                       pos_off_copy_r;
+    (* keep *)len_t                                       length_copy_r;
+    (* keep *)base_t [    NUM_DEPTHS-1:0][           1:0] base_copy_r;
+    (* keep *)rx_t   [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0] rx_copy_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -209,7 +210,7 @@ module cbf_interp_array
     end
 
     // Coefficients
-    coef_table_t coef_copy_r;
+    (* keep *) coef_table_t coef_copy_r;
 
     always_ff @(posedge i_clk) begin
       coef_copy_r <= coef_r;
@@ -218,8 +219,8 @@ module cbf_interp_array
     // Weights, and the pair for the weight stage and the output select. The
     // slices take the weight and the column flag a cycle ahead of the filtered
     // samples.
-    apod_t [           GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0] weight_copy_r;
-    pair_t [OUT_STAGE-1:WEIGHT_COPY_STAGE]                 late_pair_r;
+    (* keep *)apod_t [           GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0] weight_copy_r;
+    (* keep *)pair_t [OUT_STAGE-1:WEIGHT_COPY_STAGE]                 late_pair_r;
     logic  [           GROUP_CHANNELS-1:0]                 weight_active;
 
     always_ff @(posedge i_clk) begin
