@@ -1,11 +1,14 @@
 # Synthesis of one top against the block constraints, with its reports
 #
-# Words: top file_list sdc out_dir threads libs lefs dont_use defines margin stages
+# Words: top file_list sdc out_dir threads libs lefs dont_use defines margin stages keep json
 # stages, if not empty, is a folder for the design at inner stages, which guides
-# the equivalence checker and does not change the netlist. Lists are Tcl lists; the Liberty files are read in the order given, so the
-# standard cells come first (they set the units) and the macros last.
+# the equivalence checker and does not change the netlist. keep lists the modules
+# that are built once and instantiated as such, and json, if 1, adds the netlist as
+# JSON and the list of buffer and inverter cells for the fan-out count. Lists are
+# Tcl lists; the Liberty files are read in the order given, so the standard cells
+# come first (they set the units) and the macros last.
 
-lassign $argv top file_list sdc out_dir threads libs lefs dont_use defines margin stages
+lassign $argv top file_list sdc out_dir threads libs lefs dont_use defines margin stages keep json
 
 # File lists
 # Only the forms our lists use are read: comments, -f/-F, +define+ and source files.
@@ -63,6 +66,11 @@ foreach name [concat $list_defines $defines] {
 }
 read_rtl {*}$rtl_options $sources
 
+# Repeated units are built once and stay modules with the ports of the source
+if {[llength $keep]} {
+  set_keep_hierarchy -ports {*}$keep
+}
+
 # Registers hold the value of the source, for gate-level simulation and equivalence
 set_design_rules -same_polarity
 
@@ -115,3 +123,14 @@ foreach launch $clock_names {
 }
 
 write_netlist $out_dir/$top.v
+
+if {$json eq "1"} {
+  write_json $out_dir/$top.json
+  set channel [open $out_dir/buffers.txt w]
+  foreach cell [get_lib_cells *] {
+    if {[get_property $cell is_buffer] || [get_property $cell is_inverter]} {
+      puts $channel [get_name $cell]
+    }
+  }
+  close $channel
+}
