@@ -74,6 +74,16 @@ if {[llength $keep]} {
 # Registers hold the value of the source, for gate-level simulation and equivalence
 set_design_rules -same_polarity
 
+# Where units are kept (the full size), registers equal to others stay too: the RTL
+# copies its broadcasts once per channel group so that no register drives more
+# than one group, and by default gatesyn joins such copies back into one. The
+# reduced block keeps its earlier flat build for the netlist checks, where the
+# joined copies change nothing; with the registers kept it missed by 29 ps in the
+# delay generator's product.
+if {[llength $keep]} {
+  set_keep_registers
+}
+
 # An optional margin makes synthesis aim inside the period. Its own estimate can
 # call a path met that its timing report shows late, mostly where it chose a slow
 # adder, and the margin trades a little area for those. The constraints and the
