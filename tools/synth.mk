@@ -114,11 +114,12 @@ $(SYNTH_FANOUT_DIR)/rtl%/cbf.f: rtl/cbf_pkg.sv rtl/cbf_files.f
 	  || { echo "synth-fanout: the file list does not name the package once"; exit 1; }
 	@{ echo $(abspath $(@D))/cbf_pkg.sv; grep -v '^cbf_pkg.sv$$' rtl/cbf_files.f | sed 's|^|$(abspath rtl)/|'; } > $@
 
-.SECONDEXPANSION:
-synth-fanout-%: $(SYNTH_FANOUT_DIR)/rtl$$(subst .,,$$(suffix $$*))/cbf.f
+synth-fanout-%:
+	@$(MAKE) --no-print-directory $(SYNTH_FANOUT_DIR)/rtl$(subst .,,$(suffix $*))/cbf.f
 	@mkdir -p $(SYNTH_FANOUT_DIR)/$*
 	@echo "synth $(basename $*) at $(subst .,,$(suffix $*)) channels into $(SYNTH_FANOUT_DIR)/$*"
-	@set -o pipefail; $(GATESYN) tools/synth.tcl $(basename $*) $< $(SYNTH_SDC) $(SYNTH_FANOUT_DIR)/$* $(SYNTH_THREADS) \
+	@set -o pipefail; $(GATESYN) tools/synth.tcl $(basename $*) $(SYNTH_FANOUT_DIR)/rtl$(subst .,,$(suffix $*))/cbf.f \
+	  $(SYNTH_SDC) $(SYNTH_FANOUT_DIR)/$* $(SYNTH_THREADS) \
 	  "$(SYNTH_LIBS)" "$(SYNTH_LEFS)" "$(SYNTH_DONT_USE)" "" $(SYNTH_MARGIN) "" "$(SYNTH_KEEP)" 1 \
 	  > $(SYNTH_FANOUT_DIR)/$*/synth.log 2>&1 \
 	  || { tail -30 $(SYNTH_FANOUT_DIR)/$*/synth.log; echo "synth: gatesyn failed (log $(SYNTH_FANOUT_DIR)/$*/synth.log)"; exit 1; }
