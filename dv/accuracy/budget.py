@@ -72,6 +72,25 @@ def acquisition_length(rows, k, first_row=0):
     return min(fixed.MAX_ROWS, int(np.ceil(last / 64.0)) * 64)
 
 
+def aperture_bottom(thetas, k, length, columns):
+    """Deepest row at which the echoes of targets at `columns` end inside the record
+    on every element of their aperture, at every angle, with the pulse tail of
+    echo.last_arrival."""
+    z = np.arange(length, dtype=float)[:, None]
+    last = np.zeros(length)
+    for theta in thetas:
+        for x in columns:
+            elements = np.arange(max(0, x - fixed.HALF_APERTURE),
+                                 min(echo.NUM_ELEMENTS, x + fixed.HALF_APERTURE + 1))
+            arrival = (echo.transmit_delay(x, z, theta, k)
+                       + echo.receive_delay(x, z, elements[None, :], k)).max(axis=1)
+            last = np.maximum(last, arrival + echo.PULSE_HALF + 2)
+    inside = np.flatnonzero(last < length)
+    if inside.size == 0:
+        raise ValueError(f"no row fits an acquisition of {length} samples")
+    return int(inside[-1])
+
+
 def lowest_fnum(thetas, k):
     """Smallest F-number the descriptor check accepts with these angles and k."""
     window = hann_window()
@@ -217,16 +236,24 @@ def lateral_widths(image, targets, rows, first_row=0):
 class Scene:
     """One scene, k and angle set: the RF, the reference image and its descriptor."""
 
-    def __init__(self, scene, k, thetas, rows, fnum=FNUM, first_row=0, to_record_end=False):
+    def __init__(self, scene, k, thetas, rows, fnum=FNUM, first_row=0, to_record_end=False,
+                 aperture_end=False):
         """With to_record_end, the scatterers reach down to the deepest row whose echo
         still ends inside the record on every element; otherwise to 24 rows below
-        the image."""
+        the image. With aperture_end, a point scene gets its deepest targets at the
+        deepest row whose echoes end inside the record on the elements the image
+        uses, but no deeper than 8 rows above the end of the image."""
+        if aperture_end and (scene != "point" or to_record_end):
+            raise ValueError("aperture_end takes a point scene without to_record_end")
         self.scene, self.k, self.thetas, self.rows = scene, k, thetas, rows
         self.fnum, self.first_row = fnum, first_row
         self.length = acquisition_length(rows, k, first_row)
         steer = np.max(np.abs(thetas))
         if scene == "point":
             bottom = echo.deepest(self.length, steer, k, POINT_REACH) if to_record_end else None
+            if aperture_end:
+                columns = [int(x) for x in echo.POINT_COLUMNS]
+                bottom = min(aperture_bottom(thetas, k, self.length, columns), first_row + rows - 8)
             self.targets = echo.point_targets(rows, first_row, bottom=bottom)
         else:
             bottom = echo.deepest(self.length, steer, k, SPECKLE_REACH) if to_record_end else None
@@ -303,6 +330,7 @@ class Config:
     rows: int = ROWS
     first_row: int = 0
     to_record_end: bool = False
+    aperture_end: bool = False
 
     @property
     def thetas(self):
@@ -317,11 +345,13 @@ class Config:
             name += f"_r{self.rows}"
         if self.first_row:
             name += f"_from{self.first_row}"
+        if self.aperture_end:
+            name += "_aperture_end"
         return name + ("_end" if self.to_record_end else "")
 
     def build(self):
         return Scene(self.scene, self.k, self.thetas, self.rows, self.fnum, self.first_row,
-                     self.to_record_end)
+                     self.to_record_end, self.aperture_end)
 
 
 def range_configs():
@@ -343,7 +373,8 @@ def large_configs():
     The 4,096-row scenes fill the longest acquisition. Their point targets and one
     speckle field reach down to the deepest rows whose echoes the record holds
     whole. The other speckle field goes on below the record's end, as tissue does,
-    so its echoes are cut off there.
+    so its echoes are cut off there. The 8-angle point scene is the one the RTL
+    image run takes, with its deepest targets placed for the aperture alone.
     """
     configs = []
     for k in (4.0, 8.0):
@@ -351,6 +382,7 @@ def large_configs():
         configs += [Config(scene, k, "a1", rows=LARGE_ROWS, to_record_end=True)
                     for scene in ("point", "speckle")]
         configs.append(Config("speckle", k, "a1", rows=LARGE_ROWS))
+    configs.append(Config("point", 4.0, "a8", rows=LARGE_ROWS, aperture_end=True))
     return configs
 
 

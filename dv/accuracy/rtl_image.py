@@ -7,6 +7,7 @@ import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
+from dataclasses import replace
 
 for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
     os.environ.setdefault(variable, "1")
@@ -15,78 +16,27 @@ import numpy as np
 
 import budget
 import coefgen
-import echo
 import fixed
-import reference
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = coefgen.ROOT
-THIRTY_TWO_ANGLES = np.deg2rad(np.linspace(-20.0, 20.0, 32))
 CONFIGS = [("point", 4.0, budget.EIGHT_ANGLES), ("speckle", 4.0, budget.EIGHT_ANGLES),
            ("point", 4.0, budget.ONE_ANGLE), ("speckle", 4.0, budget.ONE_ANGLE),
            ("point", 8.0, budget.EIGHT_ANGLES), ("speckle", 8.0, budget.EIGHT_ANGLES)]
 
-# Ends of the range, each with its own rows (None takes --rows). The deep scene
-# images every row of a 4,096-sample acquisition.
-RANGE_CONFIGS = [("point", 4.0, THIRTY_TWO_ANGLES, None),
-                 ("point", 4.0, budget.EIGHT_ANGLES, fixed.MAX_ROWS)]
+# Ends of the range: 32 angles on the usual rows, and every row of a 4,096-sample
+# acquisition with targets down to the deepest row the aperture sees whole
+RANGE_CONFIGS = [budget.Config("point", 4.0, "a32"),
+                 budget.Config("point", 4.0, "a8", rows=budget.LARGE_ROWS, aperture_end=True)]
 
 
 def config_name(scene, k, thetas, rows=None):
     return f"{scene}_k{k:g}_a{len(thetas)}" + (f"_r{rows}" if rows else "")
 
 
-# Deep point scene
-
-def deepest_row(thetas, k, length, lateral):
-    """Deepest row whose target echoes end inside the acquisition, on every element
-    of the aperture and at every angle, with the pulse tail of echo.last_arrival."""
-    z = np.arange(length, dtype=float)[:, None]
-    last = np.zeros(length)
-    for theta in thetas:
-        for x in lateral:
-            elements = np.arange(max(0, x - fixed.HALF_APERTURE),
-                                 min(echo.NUM_ELEMENTS, x + fixed.HALF_APERTURE + 1))
-            arrival = (echo.transmit_delay(x, z, theta, k)
-                       + echo.receive_delay(x, z, elements[None, :], k)).max(axis=1)
-            last = np.maximum(last, arrival + echo.PULSE_HALF + 2)
-    inside = np.flatnonzero(last < length)
-    if inside.size == 0:
-        raise ValueError(f"no row fits an acquisition of {length} samples")
-    return int(inside[-1])
-
-
-class DeepScene(budget.Scene):
-    """The point scene with a fourth depth of targets, at the deepest row whose
-    echoes the acquisition holds whole.
-
-    The steps are those of budget.Scene with the targets changed. The delay
-    samples and the coherence gain are left out because only the budget's
-    prediction uses them.
-    """
-
-    def __init__(self, k, thetas, rows):
-        self.scene, self.k, self.thetas, self.rows = "point", k, thetas, rows
-        self.length = budget.acquisition_length(rows, k)
-        x, z, amplitude = echo.point_targets(rows)
-        lateral = sorted(set(int(v) for v in x))
-        deep = min(deepest_row(thetas, k, self.length, lateral), rows - 8)
-        self.targets = (np.concatenate([x, lateral]), np.concatenate([z, [float(deep)] * len(lateral)]),
-                        np.concatenate([amplitude, np.ones(len(lateral))]))
-        self.window = budget.hann_window()
-        self.rf = echo.acquire(self.targets, thetas, k, self.length)
-
-        grid = np.arange(rows)
-        self.ref_acc = reference.beamform(self.rf, thetas, k, budget.FNUM, self.window, grid)
-        self.shift = max(0, int(np.ceil(np.log2(np.abs(self.ref_acc).max() / budget.OUTPUT_PEAK))))
-        self.desc = fixed.make_descriptor(thetas, k, budget.FNUM, self.window, row_count=rows,
-                                          out_shift=self.shift)
-        self.reference = self.ref_acc / float(1 << self.shift)
-        self.signal = np.sum(self.reference ** 2)
-        self.ref_widths = budget.lateral_widths(self.reference, self.targets, rows)
-
-    def __str__(self):
-        return f"{super().__str__()}, {self.rows} rows"
+def budget_config(scene, k, thetas, rows):
+    angles = next(name for name, values in budget.ANGLE_SETS.items() if values is thetas)
+    return budget.Config(scene, k, angles, rows=rows)
 
 
 # Scene and image files
@@ -159,12 +109,8 @@ def simulate(sim, scene_path, image_path, log_path):
 class Case:
     """One accuracy scene with its files and the images of both models."""
 
-    def __init__(self, scene, k, thetas, rows, coef, eq, folder, driver, name):
-        # A point scene over every row takes targets down to the deepest ones
-        if scene == "point" and rows == fixed.MAX_ROWS:
-            self.scene = DeepScene(k, thetas, rows)
-        else:
-            self.scene = budget.Scene(scene, k, thetas, rows)
+    def __init__(self, config, coef, eq, folder, driver, name):
+        self.scene = config.build()
         self.name = name
         self.path = os.path.join(folder, self.name)
         write_scene(self.path + ".scene", self.scene.rf, self.scene.desc, coef, eq, self.scene.length)
@@ -193,8 +139,11 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the configuration names and stop")
     args = parser.parse_args()
     start = time.time()
-    every = ([(config_name(*c), (*c, args.rows)) for c in CONFIGS]
-             + [(config_name(*c), (*c[:3], c[3] or args.rows)) for c in RANGE_CONFIGS])
+    every = [(config_name(*c), budget_config(*c, args.rows)) for c in CONFIGS]
+    for config in RANGE_CONFIGS:
+        if config.rows == budget.ROWS:
+            config = replace(config, rows=args.rows)
+        every.append((config.name, config))
     if args.list:
         print("\n".join(name for name, _ in every))
         return 0
@@ -211,9 +160,9 @@ def main():
     coef, eq = coefgen.read(coefgen.DEFAULT_PATH)
     driver = build_driver(os.path.join(args.build, "driver"))
     cases = []
-    for name, (scene, k, thetas, rows) in configs:
-        cases.append(Case(scene, k, thetas, rows, coef, eq, args.build, driver, name))
-        print(f"{name}: scene written, {rows} rows, L = {cases[-1].scene.length}", flush=True)
+    for name, config in configs:
+        cases.append(Case(config, coef, eq, args.build, driver, name))
+        print(f"{name}: scene written, {config.rows} rows, L = {cases[-1].scene.length}", flush=True)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(lambda case: case.simulate(args.sim), cases))
 
@@ -222,22 +171,22 @@ def main():
         s = case.scene
         row = [s.scene, f"{s.k:g}", len(s.thetas), s.rows, s.length, s.shift]
         if pixels is None:
-            failures.append(f"{s}: simulation failed (log {case.path}.rtl.log)")
+            failures.append(f"{case.name}: simulation failed (log {case.path}.rtl.log)")
             rows.append(row + ["-"] * 5 + [f"{seconds:.0f}"])
             continue
         same_fixed = np.array_equal(pixels, case.fixed)
         same_model = np.array_equal(pixels, case.model)
         if not same_fixed:
-            failures.append(f"{s}: the RTL image differs from the NumPy integer model")
+            failures.append(f"{case.name}: the RTL image differs from the NumPy integer model")
         if not same_model:
-            failures.append(f"{s}: the RTL image differs from the C++ reference model")
+            failures.append(f"{case.name}: the RTL image differs from the C++ reference model")
         if case.saturated:
-            failures.append(f"{s}: saturated samples or pixels")
+            failures.append(f"{case.name}: saturated samples or pixels")
 
         error = np.sum((pixels - s.reference) ** 2)
         ratio = budget.db(s.signal / error) if error > 0 else np.inf
         if ratio < budget.TARGET_DB:
-            misses.append(f"{s}: {ratio:.1f} dB is below {budget.TARGET_DB:g} dB")
+            misses.append(f"{case.name}: {ratio:.1f} dB is below {budget.TARGET_DB:g} dB")
         width, change = "-", "-"
         if s.scene == "point":
             widths = budget.lateral_widths(pixels.astype(float), s.targets, s.rows)
@@ -246,7 +195,7 @@ def main():
             width = f"{s.ref_widths[worst]:.3f}/{widths[worst]:.3f}"
             change = f"{100 * np.max(diff):.2f}"
             if not np.max(diff) <= budget.WIDTH_TOLERANCE:
-                failures.append(f"{s}: width differs by {change}%")
+                failures.append(f"{case.name}: width differs by {change}%")
         rows.append(row + [budget.fmt(ratio), width, change, "yes" if same_fixed else "NO",
                            "yes" if same_model else "NO", f"{seconds:.0f}"])
 
