@@ -21,7 +21,7 @@ the worst configuration (speckle at ``k`` = 8 with one angle at +10 degrees) kee
 ``make accuracy`` runs the test cases in ``dv/accuracy`` (among them the
 hand-worked cases of the integer model, ``test_fixed.py``) and then
 ``python3 dv/accuracy/budget.py``, which prints every figure below except those of
-the ten largest configurations. ``make accuracy-large`` runs those (32 angles and
+the eleven largest configurations. ``make accuracy-large`` runs those (32 angles and
 4,096 rows) with ``budget.py --set large``, and it is not in CI. The budget exits
 with code 3 when an image of the 6 x 64 filter misses 40 dB, and with 1 when a
 width moves by more than 5% or cannot be measured, a sample or pixel saturates, an
@@ -72,7 +72,10 @@ deepest row whose echo still ends inside the record on every element (row 4,008 
 ``k`` = 4 and 3,794 at ``k`` = 8 for speckle), and a fourth row of point targets
 sits at the deepest such row for columns 24 to 104 (4,037 and 3,910). In the other
 one the speckle goes on 24 rows below the image, as tissue goes on below a real
-record, so the record ends in the middle of echoes.
+record, so the record ends in the middle of echoes. The eight-angle point scene
+named with ``_aperture_end`` places its fourth row of targets by the aperture
+alone, at the deepest row at which every echo the image uses, over the aperture
+and at every angle, ends inside the record (row 4,036 at ``k`` = 4).
 
 The integer model (``fixed.py``) follows the numeric contract step by step in
 int64 NumPy, including the capture offset, mask and equalizer. It checks every
@@ -409,7 +412,9 @@ other images all 4,096 rows of a 4,096-sample acquisition with the eight angles,
 and adds a fourth depth of targets (at the same three columns) at row 4,036. That
 is the deepest row at which every echo the image uses, over the whole aperture and
 at every angle, ends inside the acquisition. The 3 x 3 grid sits at rows 901, 2,130
-and 3,359. Both images were equal to the NumPy and C++ models bit for bit.
+and 3,359. Both scenes are built by the budget, as ``point_k4_a32`` and
+``point_k4_a8_r4096_aperture_end``, which ``make accuracy-large`` also measures.
+Both images were equal to the NumPy and C++ models bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -508,25 +513,26 @@ row 0 keeps less than 1.4 dB, and so do those at the largest F-number at ``k`` =
 whose aperture is at most 15 elements wide. Compounding raises the ratio through
 ``G``, as the budget predicts. Widths stay within 0.48% of the reference.
 
-``make accuracy-large`` measures these ten:
+``make accuracy-large`` measures these eleven:
 
-=======================  ================  =  =========  ======  =============  ===========  ============
-Configuration            Angles (degrees)  F  Rows       G (dB)  Measured (dB)  Margin (dB)  Width change
-=======================  ================  =  =========  ======  =============  ===========  ============
-point_k4_a32             32, -20 to +20    1  0 to 511   9.3     46.1           6.14         0.10%
-speckle_k4_a32           32, -20 to +20    1  0 to 511   8.7     46.2           6.19         -
-point_k4_a1_r4096_end    0                 1  0 to 4095  4.6     43.0           2.97         0.42%
-speckle_k4_a1_r4096_end  0                 1  0 to 4095  3.0     41.8           1.82         -
-speckle_k4_a1_r4096      0                 1  0 to 4095  3.0     38.2           -1.78        -
-point_k8_a32             32, -20 to +20    1  0 to 511   7.4     45.2           5.22         0.03%
-speckle_k8_a32           32, -20 to +20    1  0 to 511   4.9     43.9           3.88         -
-point_k8_a1_r4096_end    0                 1  0 to 4095  0.2     40.5           0.46         0.17%
-speckle_k8_a1_r4096_end  0                 1  0 to 4095  -0.0    40.3           0.26         -
-speckle_k8_a1_r4096      0                 1  0 to 4095  0.1     37.6           -2.38        -
-=======================  ================  =  =========  ======  =============  ===========  ============
+==============================  ================  =  =========  ======  =============  ===========  ============
+Configuration                   Angles (degrees)  F  Rows       G (dB)  Measured (dB)  Margin (dB)  Width change
+==============================  ================  =  =========  ======  =============  ===========  ============
+point_k4_a32                    32, -20 to +20    1  0 to 511   9.3     46.1           6.14         0.10%
+speckle_k4_a32                  32, -20 to +20    1  0 to 511   8.7     46.2           6.19         -
+point_k4_a1_r4096_end           0                 1  0 to 4095  4.6     43.0           2.97         0.42%
+speckle_k4_a1_r4096_end         0                 1  0 to 4095  3.0     41.8           1.82         -
+speckle_k4_a1_r4096             0                 1  0 to 4095  3.0     38.2           -1.78        -
+point_k8_a32                    32, -20 to +20    1  0 to 511   7.4     45.2           5.22         0.03%
+speckle_k8_a32                  32, -20 to +20    1  0 to 511   4.9     43.9           3.88         -
+point_k8_a1_r4096_end           0                 1  0 to 4095  0.2     40.5           0.46         0.17%
+speckle_k8_a1_r4096_end         0                 1  0 to 4095  -0.0    40.3           0.26         -
+speckle_k8_a1_r4096             0                 1  0 to 4095  0.1     37.6           -2.38        -
+point_k4_a8_r4096_aperture_end  8, -20 to +20     1  0 to 4095  6.0     43.4           3.43         0.17%
+==============================  ================  =  =========  ======  =============  ===========  ============
 
 With 32 angles the images reach 43.9 to 46.2 dB. The 4,096-row scenes whose
-echoes end inside the record reach 40.3 to 43.0 dB, down to targets at row 4,037.
+echoes end inside the record reach 40.3 to 43.4 dB, down to targets at row 4,037.
 
 The two speckle scenes whose record is cut off miss 40 dB, at 38.2 dB (``k`` = 4)
 and 37.6 dB (``k`` = 8). Their error sits in the last rows of the image, and the
