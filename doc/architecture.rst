@@ -234,6 +234,37 @@ Channel buffers (``cbf_chbuf``)
 A read and a write of one position in the same cycle may return either value,
 because the window rules never let a band use a position that is being written.
 
+Every input that reaches more than one channel is registered once per group of
+``GROUP_CHANNELS`` channels, in channel order, so that no flop drives the banks of
+more than one group and a floorplan can put each copy beside its banks. The copies
+are taken straight from the ports and are the only write stage, so a sample written
+in cycle ``t`` is returned by a read block given in cycle ``t + 1``
+(``CHBUF_WR_LAT`` = 1). They are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Width per group
+     - Drives
+   * - write select
+     - one bit per bank
+     - the lane enables of the group's banks, for the beat that holds the group
+   * - write word and lane
+     - 4 word bits and a 16-bit one-hot lane
+     - the address decoders of the group's banks
+   * - write samples
+     - ``GROUP_CHANNELS`` samples of the beat
+     - the data inputs of the group's banks
+   * - read valid
+     - one bit
+     - the read enables of the group's banks and the window order flags
+
+The read blocks and window order flags are per channel and need no copies. Word,
+lane, samples and read addresses load in every cycle, since only the selects and
+valids carry meaning, so the write and read valids drive no wide enables. The read
+path keeps its two cycles (``CHBUF_RD_LAT``).
+
 Interpolation array (``cbf_interp_array``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

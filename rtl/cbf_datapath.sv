@@ -216,4 +216,38 @@ module cbf_datapath
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pix_valid |-> pix_ctx.band.role inside {ROLE_LAST, ROLE_ONLY})
   else $error("output beat from a pass that does not produce output");
 
+  // A row counts as landed as its last beat reaches the buffers' write port, and a band
+  // that needs it issues a cycle later at the earliest. Its first read must therefore
+  // come at least CHBUF_WR_LAT - 1 cycles after its issue.
+`ifndef SYNTHESIS
+  longint      cycle_count;
+  longint      issue_cycle_q[$];
+  int unsigned read_pair;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_count <= 0;
+      read_pair   <= 0;
+      issue_cycle_q.delete();
+    end else begin
+      cycle_count <= cycle_count + 1;
+      if (i_issue) begin
+        issue_cycle_q.push_back(cycle_count);
+      end
+      if (rd_valid) begin
+        read_pair <= (read_pair == NUM_PAIRS - 1) ? 0 : read_pair + 1;
+        if (read_pair == 0) begin
+          a_read_after_landing :
+          assert (issue_cycle_q.size() != 0
+                  && cycle_count - issue_cycle_q[0] >= longint'(CHBUF_WR_LAT) - 1)
+          else $error("band read with no issue or under %0d cycles after it", CHBUF_WR_LAT - 1);
+          if (issue_cycle_q.size() != 0) begin
+            void'(issue_cycle_q.pop_front());
+          end
+        end
+      end
+    end
+  end
+`endif
+
 endmodule

@@ -126,6 +126,7 @@ package cbf_pkg;
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
 
   // Fixed latencies between units
+  localparam int CHBUF_WR_LAT = 1;  // write port to the first read that returns the sample
   localparam int CHBUF_RD_LAT = 2;  // read block to window data
   localparam int INTERP_LATENCY = CHBUF_RD_LAT + 11;  // interpolation array, beat in to contributions out
   localparam int OUT_BUFFERS = 4;  // output band buffers, one credit each
