@@ -114,6 +114,14 @@ therefore presents each band to the window controller as soon as its positions a
 known, before it has a credit or a delay table. Reads return in order on one
 AXI ID, so the buffer itself is the landing space and no read data buffer is needed.
 
+A returned beat passes ``LAND_STAGES`` registers (one) in the fetch before it
+reaches the buffers' write port, and the window counts a row as landed only when its
+last beat leaves them. The landed pointer is therefore also the write position of
+the beat at the port. The buffers make a sample readable ``CHBUF_WR_LAT`` cycle
+after the port, and a band needing the row issues one cycle after the landing at the
+earliest and reads no sooner than five cycles after its issue, so no band reads a row
+before it is written. An assertion in the datapath checks that margin on every band.
+
 A band's range comes from the same arithmetic as the delay generator. The minimum
 delay is at its first row, offset 0 and the leading transmit column, the maximum at
 its last row, the trailing column and the widest aperture offset. Both are clipped

@@ -126,6 +126,7 @@ package cbf_pkg;
   localparam int NUM_GROUPS = NUM_CHANNELS / GROUP_CHANNELS;
 
   // Fixed latencies between units
+  localparam int LAND_STAGES = 1;  // RF read beat to the buffers' write port
   localparam int CHBUF_WR_LAT = 1;  // write port to the first read that returns the sample
   localparam int CHBUF_RD_LAT = 2;  // read block to window data
   localparam int INTERP_LATENCY = CHBUF_RD_LAT + 11;  // interpolation array, beat in to contributions out

@@ -383,6 +383,7 @@ module cbf_sched_fetch
 
   // Landing
   logic [BURST_BEAT_W-1:0] beat_r;
+  logic [  ROW_BEAT_W-1:0] row_beat;
   logic                    row_end;
 
   always_ff @(posedge i_clk) begin
@@ -394,25 +395,81 @@ module cbf_sched_fetch
   end
 
   if (ROW_BEATS > 1) begin : g_row_beats
-    assign o_wr_beat = beat_r[ROW_BEAT_W-1:0];
-    assign row_end   = beat_r[ROW_BEAT_W-1:0] == ROW_BEAT_W'(ROW_BEATS - 1);
+    assign row_beat = beat_r[ROW_BEAT_W-1:0];
+    assign row_end  = beat_r[ROW_BEAT_W-1:0] == ROW_BEAT_W'(ROW_BEATS - 1);
   end else begin : g_row_beat
-    assign o_wr_beat = '0;
-    assign row_end   = 1'b1;
+    assign row_beat = '0;
+    assign row_end  = 1'b1;
   end
+
+  // Landing stages toward the buffers. The window counts a row as landed only as its
+  // last beat leaves them, so the buffers' write position is the landed pointer and
+  // no band is issued on a row still in these stages.
+  logic                        land_valid_r [LAND_STAGES];
+  logic                        land_last_r  [LAND_STAGES];
+  logic                        land_end_r   [LAND_STAGES];
+  logic    [   ROW_BEAT_W-1:0] land_beat_r  [LAND_STAGES];
+  sample_t [BEAT_CHANNELS-1:0] land_data_r  [LAND_STAGES];
+  sample_t [BEAT_CHANNELS-1:0] beat_samples;
 
   always_comb begin
     for (int ch = 0; ch < BEAT_CHANNELS; ch++) begin
-      o_wr_data[ch] = i_beat_data[16*ch+:SAMPLE_W];
+      beat_samples[ch] = i_beat_data[16*ch+:SAMPLE_W];
     end
   end
 
-  assign o_wr_valid = i_beat_valid;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 0; stage < LAND_STAGES; stage++) begin
+        land_valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      land_valid_r[0] <= i_beat_valid;
+      for (int stage = 1; stage < LAND_STAGES; stage++) begin
+        land_valid_r[stage] <= land_valid_r[stage-1];
+      end
+    end
+  end
+
+  // The read port holds a beat's data until the next, so the stages need no enable
+  always_ff @(posedge i_clk) begin
+    land_last_r[0] <= i_beat_last;
+    land_end_r[0]  <= row_end;
+    land_beat_r[0] <= row_beat;
+    land_data_r[0] <= beat_samples;
+    for (int stage = 1; stage < LAND_STAGES; stage++) begin
+      land_last_r[stage] <= land_last_r[stage-1];
+      land_end_r[stage]  <= land_end_r[stage-1];
+      land_beat_r[stage] <= land_beat_r[stage-1];
+      land_data_r[stage] <= land_data_r[stage-1];
+    end
+  end
+
+  assign o_wr_valid = land_valid_r[LAND_STAGES-1];
   assign o_wr_pos = i_win_land_pos[POS_W-1:0];
-  assign o_win_land_valid = i_beat_valid && row_end;
-  assign o_win_land_last = i_beat_valid && i_beat_last;
+  assign o_wr_beat = land_beat_r[LAND_STAGES-1];
+  assign o_wr_data = land_data_r[LAND_STAGES-1];
+  assign o_win_land_valid = o_wr_valid && land_end_r[LAND_STAGES-1];
+  assign o_win_land_last = o_wr_valid && land_last_r[LAND_STAGES-1];
 
   // Assertions
+
+  // Landed beats reach the buffers exactly LAND_STAGES cycles after the read port
+  if (LAND_STAGES < 1) begin : g_bad_land_stages
+    $error("at least one landing stage is needed, the package says %0d", LAND_STAGES);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid == $past(
+      i_beat_valid, LAND_STAGES
+  ) && (o_wr_valid -> o_wr_beat == $past(
+      row_beat, LAND_STAGES
+  ) && o_wr_data == $past(
+      beat_samples, LAND_STAGES
+  ) && o_win_land_last == $past(
+      i_beat_last, LAND_STAGES
+  ) && o_win_land_valid == $past(
+      row_end, LAND_STAGES
+  )));
 
   // Bursts are whole groups of rows
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
