@@ -384,6 +384,36 @@ credit (``o_credit``) each time a band buffer is free again, and reports
 ``o_sat_valid``, ``o_sat_tag`` and ``o_sat_count`` for the saturated pixels of each
 beat.
 
+The band buffers are registers, one pixel per column, depth and buffer, and they
+take both their writes and their read addresses through one copy per group of
+``GROUP_CHANNELS`` columns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Per
+     - Holds
+   * - write valid, buffer and column
+     - column group
+     - the pair's column inside the group; the low half of the groups takes tree 0
+       and the high half tree 1
+   * - write pixels
+     - column group
+     - the ``NUM_DEPTHS`` pixels of the group's tree
+   * - read buffer and row
+     - column group
+     - the first image row of the beat
+   * - read chunk
+     - group of ``GROUP_CHANNELS`` beat lanes
+     - which column group fills those lanes
+
+A band's last write therefore lands a cycle after its last beat, and its buffer
+turns ready a cycle later than the beat. A beat read from a buffer arrives a cycle
+after its address, so W beats leave through the W register and one skid entry, and
+a read starts only while one of the two is sure to be free when it arrives. With
+``i_w_ready`` held high the output still sends a beat in every cycle.
+
 An abort holds until the ensemble's ``done`` is taken, before the tag is handed out
 again. The output stage watches the ``done`` handshake itself (``i_done_valid``,
 ``i_done_ready``, ``i_done_tag``) and releases the tag in the cycle that valid and

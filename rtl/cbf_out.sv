@@ -248,6 +248,7 @@ module cbf_out
       .NUM_BUFFERS(NUM_BUFFERS)
   ) u_buf (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_wr_valid(f2_valid_r),
       .i_wr_buf  (fill_ptr_r),
       .i_wr_pair (f2_ctx_r.pair),
@@ -310,28 +311,30 @@ module cbf_out
   end
 
   // Write beats
-  logic w_in_burst;
+  logic     w_in_burst;
+  logic     rd_valid_r;
+  logic     rd_last_r;
+  buf_idx_t rd_buf_r;
+  logic     skid_valid_r;
+  logic     skid_last_r;
+  beat_t    skid_data_r;
+  logic     w_free;
+  logic     w_room;
 
   assign w_in_burst = w_beat_r != '0;
   assign w_start = !w_in_burst && state_r[w_ptr_r] == BUF_READY && w_burst_r < planned_r[w_ptr_r] &&
-      aw_pending_r != '0 && (!o_w_valid || i_w_ready);
-  assign w_load = w_start || (w_in_burst && (!o_w_valid || i_w_ready));
+      aw_pending_r != '0 && w_room;
+  assign w_load = w_start || (w_in_burst && w_room);
   assign w_burst_end = w_load && int'(w_beat_r) == BURST_LEN - 1;
   assign release_buf = !w_in_burst && state_r[w_ptr_r] == BUF_READY && aw_done_r[w_ptr_r] &&
       w_burst_r == planned_r[w_ptr_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_w_valid <= 1'b0;
       w_ptr_r   <= '0;
       w_burst_r <= '0;
       w_beat_r  <= '0;
     end else begin
-      if (w_load) begin
-        o_w_valid <= 1'b1;
-      end else if (i_w_ready) begin
-        o_w_valid <= 1'b0;
-      end
       if (w_burst_end) begin
         w_beat_r  <= '0;
         w_burst_r <= w_burst_r + 1'b1;
@@ -345,10 +348,43 @@ module cbf_out
     end
   end
 
+  // W beats. A beat read from the buffers arrives a cycle later and goes to the W
+  // register, or to the skid entry while W waits. A read starts only when one of the
+  // two will still be free for it.
+  assign w_free = !o_w_valid || i_w_ready;
+  assign w_room = 2'(o_w_valid) + 2'(skid_valid_r) + 2'(rd_valid_r) - 2'(o_w_valid && i_w_ready) < 2'd2;
+
   always_ff @(posedge i_clk) begin
-    if (w_load) begin
-      o_w_data <= w_data_nxt;
-      o_w_last <= w_burst_end;
+    if (!i_rst_n) begin
+      rd_valid_r   <= 1'b0;
+      skid_valid_r <= 1'b0;
+      o_w_valid    <= 1'b0;
+    end else begin
+      rd_valid_r <= w_load;
+      if (w_free) begin
+        o_w_valid    <= skid_valid_r || rd_valid_r;
+        skid_valid_r <= skid_valid_r && rd_valid_r;
+      end else begin
+        skid_valid_r <= skid_valid_r || rd_valid_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_last_r <= w_burst_end;
+    rd_buf_r  <= w_ptr_r;
+    if (w_free) begin
+      if (skid_valid_r) begin
+        o_w_data <= skid_data_r;
+        o_w_last <= skid_last_r;
+      end else if (rd_valid_r) begin
+        o_w_data <= w_data_nxt;
+        o_w_last <= rd_last_r;
+      end
+    end
+    if (rd_valid_r && (skid_valid_r || !w_free)) begin
+      skid_data_r <= w_data_nxt;
+      skid_last_r <= rd_last_r;
     end
   end
 
@@ -358,6 +394,23 @@ module cbf_out
     end else begin
       o_credit <= release_buf;
     end
+  end
+
+  // A band buffer turns ready a cycle after its band's last beat, once that beat has
+  // passed the buffers' write copies
+  logic     ready_valid_r;
+  buf_idx_t ready_buf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_valid_r <= 1'b0;
+    end else begin
+      ready_valid_r <= band_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ready_buf_r <= fill_ptr_r;
   end
 
   // Buffer states
@@ -382,7 +435,7 @@ module cbf_out
           state_r[b] <= BUF_FILL;
           drop_r[b]  <= start_dropped;
         end
-        if (band_end && fill_ptr_r == buf_idx_t'(b)) begin
+        if (ready_valid_r && ready_buf_r == buf_idx_t'(b)) begin
           state_r[b] <= BUF_READY;
         end
         if (aw_ptr_r == buf_idx_t'(b)) begin
@@ -524,6 +577,25 @@ module cbf_out
       !(f1_valid_r && f1_ctx_r.band.tag == i_done_tag) &&
       !(f2_valid_r && band_tag == i_done_tag))
   else $error("cbf_out: tag %0d released with a band of it still in the output stage", i_done_tag);
+
+  // A returning beat always finds room, and its buffer stays full until it is back
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r && !w_free |-> !skid_valid_r)
+  else $error("cbf_out: W beat returned with W and the skid entry both full");
+
+  a_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_valid_r |-> state_r[rd_buf_r] == BUF_READY)
+  else $error("cbf_out: buffer %0d released before its last beat was read", rd_buf_r);
+
+  // No beat is read from a buffer while the write copies still hold a write to it
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_load |-> !($past(
+      f2_valid_r
+  ) && $past(
+      fill_ptr_r
+  ) == w_ptr_r))
+  else $error("cbf_out: beat read from buffer %0d while a write to it is in flight", w_ptr_r);
 
   a_w_in_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
