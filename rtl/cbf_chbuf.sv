@@ -30,7 +30,7 @@ module cbf_chbuf
   localparam int BANK_WORDS = BUF_BLOCKS / NUM_BANKS;
   localparam int WORD_W = $clog2(BANK_WORDS);
   localparam int LANE_W = $clog2(BUF_BLOCK);
-  localparam int GROUPS = CHANNELS / GROUP_CHANNELS;
+  localparam int GROUPS = (CHANNELS + GROUP_CHANNELS - 1) / GROUP_CHANNELS;  // last may be partial
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -128,13 +128,8 @@ module cbf_chbuf
   end
 
   // Assertions
-  if (CHANNELS % GROUP_CHANNELS != 0 || BEAT_CHANNELS % GROUP_CHANNELS != 0) begin : g_bad_groups
-    $error(
-        "groups of %0d channels must divide %0d channels and a beat of %0d",
-        GROUP_CHANNELS,
-        CHANNELS,
-        BEAT_CHANNELS
-    );
+  if (BEAT_CHANNELS % GROUP_CHANNELS != 0) begin : g_bad_groups
+    $error("groups of %0d channels must divide a beat of %0d", GROUP_CHANNELS, BEAT_CHANNELS);
   end
 
   // Each group's copy holds the port one cycle earlier
