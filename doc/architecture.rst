@@ -117,10 +117,11 @@ AXI ID, so the buffer itself is the landing space and no read data buffer is nee
 A returned beat passes ``LAND_STAGES`` registers (one) in the fetch before it
 reaches the buffers' write port, and the window counts a row as landed only when its
 last beat leaves them. The landed pointer is therefore also the write position of
-the beat at the port. The buffers make a sample readable ``CHBUF_WR_LAT`` cycle
-after the port, and a band needing the row issues one cycle after the landing at the
-earliest and reads no sooner than five cycles after its issue, so no band reads a row
-before it is written. An assertion in the datapath checks that margin on every band.
+the beat at the port. A read block given ``CHBUF_WR_LAT`` cycle after a write returns
+the new sample, and a band that needs the row issues one cycle after the landing at
+the earliest and reads no sooner than five cycles after its issue, so no band reads
+a row before it is written. An assertion in the datapath checks that margin on every
+band.
 
 A band's range comes from the same arithmetic as the delay generator. The minimum
 delay is at its first row, offset 0 and the leading transmit column, the maximum at
@@ -413,8 +414,8 @@ take both their writes and their read addresses through one copy per group of
      - group of ``GROUP_CHANNELS`` beat lanes
      - which column group fills those lanes
 
-A band's last write therefore lands a cycle after its last beat, and its buffer
-turns ready a cycle later than the beat. A beat read from a buffer arrives a cycle
+A band's last pixels are therefore written a cycle after its last beat arrives, and
+its buffer is marked ready only then. A beat read from a buffer arrives a cycle
 after its address, so W beats leave through the W register and one skid entry, and
 a read starts only while one of the two is sure to be free when it arrives. With
 ``i_w_ready`` held high the output still sends a beat in every cycle.
