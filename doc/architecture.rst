@@ -390,6 +390,11 @@ credit (``o_credit``) each time a band buffer is free again, and reports
 ``o_sat_valid``, ``o_sat_tag`` and ``o_sat_count`` for the saturated pixels of each
 beat.
 
+The beat's bank picks its output shift and image base in a stage of its own, which
+registers one copy of the shift per depth, before the shift, and the rounding and
+saturation take one stage each. Without that stage the bank bit of every beat drove
+the shifters of all depths.
+
 The band buffers are registers, one pixel per column, depth and buffer, and they
 take both their writes and their read addresses through one copy per group of
 ``GROUP_CHANNELS`` columns:

@@ -1,13 +1,14 @@
 // Output stage: rounds, shifts and saturates the compound sums and writes the image
 //
-// Each beat's pixels are shifted by the bank's output shift in one stage and rounded
-// and saturated to int16 in the next, then written into the band buffer of their
-// band. Full buffers are drained in arrival order as bursts on the write request
-// interface, W beats following their AW in the same order. A burst is started by
-// raising its AW and is always completed. An abort marks its tag until the handshake
-// of the ensemble's done releases the tag. While the mark holds, the tag's bursts
-// that have not started are dropped, and so is every band of the tag that arrives.
-// Every buffer that becomes free again returns one credit, dropped or not.
+// Each beat's pixels take the bank's output shift in one stage, are shifted in the
+// next and rounded and saturated to int16 in the third, then written into the band
+// buffer of their band. Full buffers are drained in arrival order as bursts on the
+// write request interface, W beats following their AW in the same order. A burst is
+// started by raising its AW and is always completed. An abort marks its tag until
+// the handshake of the ensemble's done releases the tag. While the mark holds, the
+// tag's bursts that have not started are dropped, and so is every band of the tag
+// that arrives. Every buffer that becomes free again returns one credit, dropped or
+// not.
 
 module cbf_out
   import cbf_pkg::*;
@@ -76,39 +77,72 @@ module cbf_out
     BUF_READY = 2'd2
   } buf_state_e;
 
+  // Stage 0: the bank's output shift, one copy per depth, and its image base. The
+  // beat's bank bit otherwise reached the shifters of every depth in stage 1.
+  logic      f0_valid_r;
+  beat_ctx_t f0_ctx_r;
+  acc_t      f0_pix_r   [NUM_DEPTHS] [2];
+  shift_t    f0_shift_r [NUM_DEPTHS];
+  addr_t     f0_base_r;
+  shift_t    in_shift;
+  addr_t     in_base;
+
+  assign in_shift = i_out_shift[i_ctx.band.bank];
+  assign in_base  = i_image_base[i_ctx.band.bank];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f0_valid_r <= 1'b0;
+    end else begin
+      f0_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f0_ctx_r  <= i_ctx;
+    f0_base_r <= in_base;
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      f0_shift_r[d] <= in_shift;
+      for (int t = 0; t < 2; t++) begin
+        f0_pix_r[d][t] <= i_pix[d][t];
+      end
+    end
+  end
+
   // Stage 1: shift and address low half
   logic                          f1_valid_r;
   beat_ctx_t                     f1_ctx_r;
-  acc_t                          f1_shifted_r  [NUM_DEPTHS][2];
-  logic                          f1_round_r    [NUM_DEPTHS][2];
+  acc_t                          f1_shifted_r  [NUM_DEPTHS] [2];
+  logic                          f1_round_r    [NUM_DEPTHS] [2];
   logic      [      ADDR_LO_W:0] f1_addr_lo_r;
   logic      [    ADDR_HI_W-1:0] f1_addr_hi_r;
-  shift_t                        in_shift;
-  addr_t                         in_base;
-  logic      [    ADDR_LO_W-1:0] in_row_offset;
-  logic      [$clog2(ACC_W)-1:0] in_round_bit;
+  logic      [    ADDR_LO_W-1:0] f0_row_offset;
+  logic      [$clog2(ACC_W)-1:0] f0_round_bit  [NUM_DEPTHS];
 
-  assign in_shift = i_out_shift[i_ctx.band.bank];
-  assign in_round_bit = $clog2(ACC_W)'(in_shift) - 1'b1;
-  assign in_base = i_image_base[i_ctx.band.bank];
-  assign in_row_offset = ADDR_LO_W'(i_ctx.band.img_row) << ROW_SHIFT;
+  assign f0_row_offset = ADDR_LO_W'(f0_ctx_r.band.img_row) << ROW_SHIFT;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      f0_round_bit[d] = $clog2(ACC_W)'(f0_shift_r[d]) - 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       f1_valid_r <= 1'b0;
     end else begin
-      f1_valid_r <= i_valid;
+      f1_valid_r <= f0_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    f1_ctx_r     <= i_ctx;
-    f1_addr_lo_r <= (ADDR_LO_W + 1)'(in_base[ADDR_LO_W-1:0]) + (ADDR_LO_W + 1)'(in_row_offset);
-    f1_addr_hi_r <= in_base[AXI_ADDR_W-1:ADDR_LO_W];
+    f1_ctx_r     <= f0_ctx_r;
+    f1_addr_lo_r <= (ADDR_LO_W + 1)'(f0_base_r[ADDR_LO_W-1:0]) + (ADDR_LO_W + 1)'(f0_row_offset);
+    f1_addr_hi_r <= f0_base_r[AXI_ADDR_W-1:ADDR_LO_W];
     for (int d = 0; d < NUM_DEPTHS; d++) begin
       for (int t = 0; t < 2; t++) begin
-        f1_shifted_r[d][t] <= i_pix[d][t] >>> in_shift;
-        f1_round_r[d][t]   <= (in_shift != '0) && i_pix[d][t][in_round_bit];
+        f1_shifted_r[d][t] <= f0_pix_r[d][t] >>> f0_shift_r[d];
+        f1_round_r[d][t]   <= (f0_shift_r[d] != '0) && f0_pix_r[d][t][f0_round_bit[d]];
       end
     end
   end
@@ -574,9 +608,19 @@ module cbf_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_valid |-> !release_held &&
       !(i_valid && i_ctx.band.tag == i_done_tag) &&
+      !(f0_valid_r && f0_ctx_r.band.tag == i_done_tag) &&
       !(f1_valid_r && f1_ctx_r.band.tag == i_done_tag) &&
       !(f2_valid_r && band_tag == i_done_tag))
   else $error("cbf_out: tag %0d released with a band of it still in the output stage", i_done_tag);
+
+  // Every depth's copy holds the shift that the beat's bank had as it came in
+  for (genvar d = 0; d < NUM_DEPTHS; d++) begin : g_shift_checks
+    a_shift_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) f0_valid_r |-> f0_shift_r[d] == $past(
+        in_shift
+    ))
+    else $error("cbf_out: shift copy of depth %0d differs from its bank", d);
+  end
 
   // A returning beat always finds room, and its buffer stays full until it is back
   a_skid_room :
