@@ -114,6 +114,15 @@ therefore presents each band to the window controller as soon as its positions a
 known, before it has a credit or a delay table. Reads return in order on one
 AXI ID, so the buffer itself is the landing space and no read data buffer is needed.
 
+A returned beat passes ``LAND_STAGES`` registers (one) in the fetch before it
+reaches the buffers' write port, and the window counts a row as landed only when its
+last beat leaves them. The landed pointer is therefore also the write position of
+the beat at the port. A read block given ``CHBUF_WR_LAT`` cycle after a write returns
+the new sample, and a band that needs the row issues one cycle after the landing at
+the earliest and reads no sooner than five cycles after its issue, so no band reads
+a row before it is written. An assertion in the datapath checks that margin on every
+band.
+
 A band's range comes from the same arithmetic as the delay generator. The minimum
 delay is at its first row, offset 0 and the leading transmit column, the maximum at
 its last row, the trailing column and the widest aperture offset. Both are clipped
@@ -235,6 +244,37 @@ Channel buffers (``cbf_chbuf``)
 
 A read and a write of one position in the same cycle may return either value,
 because the window rules never let a band use a position that is being written.
+
+Every input that reaches more than one channel is registered once per group of
+``GROUP_CHANNELS`` channels, in channel order, so that no flop drives the banks of
+more than one group and a floorplan can put each copy beside its banks. The copies
+are taken straight from the ports and are the only write stage, so a sample written
+in cycle ``t`` is returned by a read block given in cycle ``t + 1``
+(``CHBUF_WR_LAT`` = 1). They are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Width per group
+     - Drives
+   * - write select
+     - one bit per bank
+     - the lane enables of the group's banks, for the beat that holds the group
+   * - write word and lane
+     - 4 word bits and a 16-bit one-hot lane
+     - the address decoders of the group's banks
+   * - write samples
+     - ``GROUP_CHANNELS`` samples of the beat
+     - the data inputs of the group's banks
+   * - read valid
+     - one bit
+     - the read enables of the group's banks and the window order flags
+
+The read blocks and window order flags are per channel and need no copies. Word,
+lane, samples and read addresses load in every cycle, since only the selects and
+valids carry meaning, so the write and read valids drive no wide enables. The read
+path keeps its two cycles (``CHBUF_RD_LAT``).
 
 Interpolation array (``cbf_interp_array``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -362,6 +402,11 @@ Takes ``i_valid``, ``i_ctx``, ``i_contrib`` and ``i_sel`` and gives ``o_valid``,
 ``o_ctx`` and ``tree_t [NUM_DEPTHS-1:0][1:0] o_sum``: per depth the sum over the
 slices tagged ``COL_LOW`` (index 0) and ``COL_HIGH`` (index 1).
 
+Each tree level adds pairs in one registered stage, ``log2(NUM_CHANNELS)`` cycles in
+all. Every flop of a level feeds exactly one adder of the next, and the valid and
+context pipelines drive only their own next stage, so no flop of the network drives
+loads in more than one group and the network needs no copies.
+
 Compound accumulator (``cbf_compound``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -384,6 +429,41 @@ ensemble; ``o_w_valid``, ``i_w_ready``, ``o_w_data``, ``o_w_last``). It returns 
 credit (``o_credit``) each time a band buffer is free again, and reports
 ``o_sat_valid``, ``o_sat_tag`` and ``o_sat_count`` for the saturated pixels of each
 beat.
+
+The beat's bank picks its output shift and image base in a stage of its own, which
+registers one copy of the shift per depth, before the shift, and the rounding and
+saturation take one stage each. Without that stage the bank bit of every beat drove
+the shifters of all depths.
+
+The band buffers are registers, one pixel per column, depth and buffer, and they
+take both their writes and their read addresses through one copy per group of
+``GROUP_CHANNELS`` columns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Per
+     - Holds
+   * - write valid, buffer and column
+     - column group
+     - the pair's column inside the group; the low half of the groups takes tree 0
+       and the high half tree 1
+   * - write pixels
+     - column group
+     - the ``NUM_DEPTHS`` pixels of the group's tree
+   * - read buffer and row
+     - column group
+     - the first image row of the beat
+   * - read chunk
+     - group of ``GROUP_CHANNELS`` beat lanes
+     - which column group fills those lanes
+
+A band's last pixels are therefore written a cycle after its last beat arrives, and
+its buffer is marked ready only then. A beat read from a buffer arrives a cycle
+after its address, so W beats leave through the W register and one skid entry, and
+a read starts only while one of the two is sure to be free when it arrives. With
+``i_w_ready`` held high the output still sends a beat in every cycle.
 
 An abort holds until the ensemble's ``done`` is taken, before the tag is handed out
 again. The output stage watches the ``done`` handshake itself (``i_done_valid``,

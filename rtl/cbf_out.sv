@@ -1,13 +1,14 @@
 // Output stage: rounds, shifts and saturates the compound sums and writes the image
 //
-// Each beat's pixels are shifted by the bank's output shift in one stage and rounded
-// and saturated to int16 in the next, then written into the band buffer of their
-// band. Full buffers are drained in arrival order as bursts on the write request
-// interface, W beats following their AW in the same order. A burst is started by
-// raising its AW and is always completed. An abort marks its tag until the handshake
-// of the ensemble's done releases the tag. While the mark holds, the tag's bursts
-// that have not started are dropped, and so is every band of the tag that arrives.
-// Every buffer that becomes free again returns one credit, dropped or not.
+// Each beat's pixels take the bank's output shift in one stage, are shifted in the
+// next and rounded and saturated to int16 in the third, then written into the band
+// buffer of their band. Full buffers are drained in arrival order as bursts on the
+// write request interface, W beats following their AW in the same order. A burst is
+// started by raising its AW and is always completed. An abort marks its tag until
+// the handshake of the ensemble's done releases the tag. While the mark holds, the
+// tag's bursts that have not started are dropped, and so is every band of the tag
+// that arrives. Every buffer that becomes free again returns one credit, dropped or
+// not.
 
 module cbf_out
   import cbf_pkg::*;
@@ -76,39 +77,72 @@ module cbf_out
     BUF_READY = 2'd2
   } buf_state_e;
 
+  // Stage 0: the bank's output shift, one copy per depth, and its image base. The
+  // beat's bank bit otherwise reached the shifters of every depth in stage 1.
+  logic      f0_valid_r;
+  beat_ctx_t f0_ctx_r;
+  acc_t      f0_pix_r   [NUM_DEPTHS] [2];
+  shift_t    f0_shift_r [NUM_DEPTHS];
+  addr_t     f0_base_r;
+  shift_t    in_shift;
+  addr_t     in_base;
+
+  assign in_shift = i_out_shift[i_ctx.band.bank];
+  assign in_base  = i_image_base[i_ctx.band.bank];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      f0_valid_r <= 1'b0;
+    end else begin
+      f0_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    f0_ctx_r  <= i_ctx;
+    f0_base_r <= in_base;
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      f0_shift_r[d] <= in_shift;
+      for (int t = 0; t < 2; t++) begin
+        f0_pix_r[d][t] <= i_pix[d][t];
+      end
+    end
+  end
+
   // Stage 1: shift and address low half
   logic                          f1_valid_r;
   beat_ctx_t                     f1_ctx_r;
-  acc_t                          f1_shifted_r  [NUM_DEPTHS][2];
-  logic                          f1_round_r    [NUM_DEPTHS][2];
+  acc_t                          f1_shifted_r  [NUM_DEPTHS] [2];
+  logic                          f1_round_r    [NUM_DEPTHS] [2];
   logic      [      ADDR_LO_W:0] f1_addr_lo_r;
   logic      [    ADDR_HI_W-1:0] f1_addr_hi_r;
-  shift_t                        in_shift;
-  addr_t                         in_base;
-  logic      [    ADDR_LO_W-1:0] in_row_offset;
-  logic      [$clog2(ACC_W)-1:0] in_round_bit;
+  logic      [    ADDR_LO_W-1:0] f0_row_offset;
+  logic      [$clog2(ACC_W)-1:0] f0_round_bit  [NUM_DEPTHS];
 
-  assign in_shift = i_out_shift[i_ctx.band.bank];
-  assign in_round_bit = $clog2(ACC_W)'(in_shift) - 1'b1;
-  assign in_base = i_image_base[i_ctx.band.bank];
-  assign in_row_offset = ADDR_LO_W'(i_ctx.band.img_row) << ROW_SHIFT;
+  assign f0_row_offset = ADDR_LO_W'(f0_ctx_r.band.img_row) << ROW_SHIFT;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      f0_round_bit[d] = $clog2(ACC_W)'(f0_shift_r[d]) - 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       f1_valid_r <= 1'b0;
     end else begin
-      f1_valid_r <= i_valid;
+      f1_valid_r <= f0_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    f1_ctx_r     <= i_ctx;
-    f1_addr_lo_r <= (ADDR_LO_W + 1)'(in_base[ADDR_LO_W-1:0]) + (ADDR_LO_W + 1)'(in_row_offset);
-    f1_addr_hi_r <= in_base[AXI_ADDR_W-1:ADDR_LO_W];
+    f1_ctx_r     <= f0_ctx_r;
+    f1_addr_lo_r <= (ADDR_LO_W + 1)'(f0_base_r[ADDR_LO_W-1:0]) + (ADDR_LO_W + 1)'(f0_row_offset);
+    f1_addr_hi_r <= f0_base_r[AXI_ADDR_W-1:ADDR_LO_W];
     for (int d = 0; d < NUM_DEPTHS; d++) begin
       for (int t = 0; t < 2; t++) begin
-        f1_shifted_r[d][t] <= i_pix[d][t] >>> in_shift;
-        f1_round_r[d][t]   <= (in_shift != '0) && i_pix[d][t][in_round_bit];
+        f1_shifted_r[d][t] <= f0_pix_r[d][t] >>> f0_shift_r[d];
+        f1_round_r[d][t]   <= (f0_shift_r[d] != '0) && f0_pix_r[d][t][f0_round_bit[d]];
       end
     end
   end
@@ -248,6 +282,7 @@ module cbf_out
       .NUM_BUFFERS(NUM_BUFFERS)
   ) u_buf (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_wr_valid(f2_valid_r),
       .i_wr_buf  (fill_ptr_r),
       .i_wr_pair (f2_ctx_r.pair),
@@ -310,28 +345,30 @@ module cbf_out
   end
 
   // Write beats
-  logic w_in_burst;
+  logic     w_in_burst;
+  logic     rd_valid_r;
+  logic     rd_last_r;
+  buf_idx_t rd_buf_r;
+  logic     skid_valid_r;
+  logic     skid_last_r;
+  beat_t    skid_data_r;
+  logic     w_free;
+  logic     w_room;
 
   assign w_in_burst = w_beat_r != '0;
   assign w_start = !w_in_burst && state_r[w_ptr_r] == BUF_READY && w_burst_r < planned_r[w_ptr_r] &&
-      aw_pending_r != '0 && (!o_w_valid || i_w_ready);
-  assign w_load = w_start || (w_in_burst && (!o_w_valid || i_w_ready));
+      aw_pending_r != '0 && w_room;
+  assign w_load = w_start || (w_in_burst && w_room);
   assign w_burst_end = w_load && int'(w_beat_r) == BURST_LEN - 1;
   assign release_buf = !w_in_burst && state_r[w_ptr_r] == BUF_READY && aw_done_r[w_ptr_r] &&
       w_burst_r == planned_r[w_ptr_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_w_valid <= 1'b0;
       w_ptr_r   <= '0;
       w_burst_r <= '0;
       w_beat_r  <= '0;
     end else begin
-      if (w_load) begin
-        o_w_valid <= 1'b1;
-      end else if (i_w_ready) begin
-        o_w_valid <= 1'b0;
-      end
       if (w_burst_end) begin
         w_beat_r  <= '0;
         w_burst_r <= w_burst_r + 1'b1;
@@ -345,10 +382,43 @@ module cbf_out
     end
   end
 
+  // W beats. A beat read from the buffers arrives a cycle later and goes to the W
+  // register, or to the skid entry while W waits. A read starts only when one of the
+  // two will still be free for it.
+  assign w_free = !o_w_valid || i_w_ready;
+  assign w_room = 2'(o_w_valid) + 2'(skid_valid_r) + 2'(rd_valid_r) - 2'(o_w_valid && i_w_ready) < 2'd2;
+
   always_ff @(posedge i_clk) begin
-    if (w_load) begin
-      o_w_data <= w_data_nxt;
-      o_w_last <= w_burst_end;
+    if (!i_rst_n) begin
+      rd_valid_r   <= 1'b0;
+      skid_valid_r <= 1'b0;
+      o_w_valid    <= 1'b0;
+    end else begin
+      rd_valid_r <= w_load;
+      if (w_free) begin
+        o_w_valid    <= skid_valid_r || rd_valid_r;
+        skid_valid_r <= skid_valid_r && rd_valid_r;
+      end else begin
+        skid_valid_r <= skid_valid_r || rd_valid_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_last_r <= w_burst_end;
+    rd_buf_r  <= w_ptr_r;
+    if (w_free) begin
+      if (skid_valid_r) begin
+        o_w_data <= skid_data_r;
+        o_w_last <= skid_last_r;
+      end else if (rd_valid_r) begin
+        o_w_data <= w_data_nxt;
+        o_w_last <= rd_last_r;
+      end
+    end
+    if (rd_valid_r && (skid_valid_r || !w_free)) begin
+      skid_data_r <= w_data_nxt;
+      skid_last_r <= rd_last_r;
     end
   end
 
@@ -358,6 +428,23 @@ module cbf_out
     end else begin
       o_credit <= release_buf;
     end
+  end
+
+  // A band buffer turns ready a cycle after its band's last beat, once that beat has
+  // passed the buffers' write copies
+  logic     ready_valid_r;
+  buf_idx_t ready_buf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_valid_r <= 1'b0;
+    end else begin
+      ready_valid_r <= band_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ready_buf_r <= fill_ptr_r;
   end
 
   // Buffer states
@@ -382,7 +469,7 @@ module cbf_out
           state_r[b] <= BUF_FILL;
           drop_r[b]  <= start_dropped;
         end
-        if (band_end && fill_ptr_r == buf_idx_t'(b)) begin
+        if (ready_valid_r && ready_buf_r == buf_idx_t'(b)) begin
           state_r[b] <= BUF_READY;
         end
         if (aw_ptr_r == buf_idx_t'(b)) begin
@@ -521,9 +608,38 @@ module cbf_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_valid |-> !release_held &&
       !(i_valid && i_ctx.band.tag == i_done_tag) &&
+      !(f0_valid_r && f0_ctx_r.band.tag == i_done_tag) &&
       !(f1_valid_r && f1_ctx_r.band.tag == i_done_tag) &&
       !(f2_valid_r && band_tag == i_done_tag))
   else $error("cbf_out: tag %0d released with a band of it still in the output stage", i_done_tag);
+
+  // Every depth's copy holds the shift that the beat's bank had as it came in
+  for (genvar d = 0; d < NUM_DEPTHS; d++) begin : g_shift_checks
+    a_shift_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) f0_valid_r |-> f0_shift_r[d] == $past(
+        in_shift
+    ))
+    else $error("cbf_out: shift copy of depth %0d differs from its bank", d);
+  end
+
+  // A returning beat always finds room, and its buffer stays full until it is back
+  a_skid_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r && !w_free |-> !skid_valid_r)
+  else $error("cbf_out: W beat returned with W and the skid entry both full");
+
+  a_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_valid_r |-> state_r[rd_buf_r] == BUF_READY)
+  else $error("cbf_out: buffer %0d released before its last beat was read", rd_buf_r);
+
+  // No beat is read from a buffer while the write copies still hold a write to it
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_load |-> !($past(
+      f2_valid_r
+  ) && $past(
+      fill_ptr_r
+  ) == w_ptr_r))
+  else $error("cbf_out: beat read from buffer %0d while a write to it is in flight", w_ptr_r);
 
   a_w_in_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
