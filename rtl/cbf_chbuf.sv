@@ -34,12 +34,13 @@ module cbf_chbuf
 
   typedef logic [WORD_W-1:0] word_t;
 
-  // Write copies, one per group
+  // Write copies, one per group, kept apart in synthesis so that equal copies are
+  // not merged back into one
   logic                                     wr_valid;
   logic    [GROUPS-1:0][     NUM_BANKS-1:0] wr_sel_nxt;
-  logic    [GROUPS-1:0][     NUM_BANKS-1:0] wr_sel_r;
-  word_t   [GROUPS-1:0]                     wr_word_r;
-  logic    [GROUPS-1:0][     BUF_BLOCK-1:0] wr_lane_r;
+  (* keep *)logic    [GROUPS-1:0][     NUM_BANKS-1:0] wr_sel_r;
+  (* keep *)word_t   [GROUPS-1:0]                     wr_word_r;
+  (* keep *)logic    [GROUPS-1:0][     BUF_BLOCK-1:0] wr_lane_r;
   sample_t [GROUPS-1:0][GROUP_CHANNELS-1:0] wr_data_r;
 
   assign wr_valid = i_wr_valid && (32'(i_wr_beat) < ROW_BEATS);
@@ -76,7 +77,7 @@ module cbf_chbuf
 
   // Read copies and addresses: bank 1 holds block b or b - 1, bank 0 block b or b + 1.
   // Addresses are per channel and load in every cycle, only the valid is copied.
-  logic  [  GROUPS-1:0]                rd_valid_r;
+  (* keep *)logic  [  GROUPS-1:0]                rd_valid_r;
   logic  [CHANNELS-1:0]                rd_odd_r;
   logic  [CHANNELS-1:0]                data_odd_r;
   word_t [CHANNELS-1:0][NUM_BANKS-1:0] rd_word_r;

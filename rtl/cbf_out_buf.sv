@@ -33,11 +33,11 @@ module cbf_out_buf
   localparam int COLUMN_W = $clog2(GROUP_CHANNELS);
 
   // Write copies, one per group of columns. The low half of the groups takes tree 0
-  // of each depth, the high half tree 1.
+  // of each depth, the high half tree 1. Equal copies are kept apart in synthesis.
   logic   [NUM_GROUPS-1:0]                 wr_valid_r;
-  logic   [NUM_GROUPS-1:0][     BUF_W-1:0] wr_buf_r;
-  logic   [NUM_GROUPS-1:0][  COLUMN_W-1:0] wr_column_r;
-  pixel_t [NUM_GROUPS-1:0][NUM_DEPTHS-1:0] wr_pix_r;
+  (* keep *)logic   [NUM_GROUPS-1:0][     BUF_W-1:0] wr_buf_r;
+  (* keep *)logic   [NUM_GROUPS-1:0][  COLUMN_W-1:0] wr_column_r;
+  (* keep *)pixel_t [NUM_GROUPS-1:0][NUM_DEPTHS-1:0] wr_pix_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -85,8 +85,8 @@ module cbf_out_buf
   typedef logic [DEPTH_W-1:0] row_t;
 
   row_t                                                       rd_row;
-  logic   [NUM_GROUPS-1:0][    BUF_W-1:0]                     rd_buf_r;
-  row_t   [NUM_GROUPS-1:0]                                    rd_row_r;
+  (* keep *)logic   [NUM_GROUPS-1:0][    BUF_W-1:0]                     rd_buf_r;
+  (* keep *)row_t   [NUM_GROUPS-1:0]                                    rd_row_r;
   pixel_t [NUM_GROUPS-1:0][ROW_SLOTS-1:0][GROUP_CHANNELS-1:0] group_pix;
 
   assign rd_row = row_t'((32'(i_rd_beat) << ROW_UP) >> ROW_DOWN);
