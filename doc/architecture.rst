@@ -106,7 +106,7 @@ The window controller keeps three pointers in position space: released (the olde
 position still needed), reserved (the next to fetch into) and landed (the next whose
 data has not arrived). A 4-row read is issued only if it fits below released + 512,
 a band is issued only when its highest needed position is below landed, and a band
-releases its low position after its last buffer read. Released then moves to the low
+releases its low position when its last window comes back from the buffers. Released then moves to the low
 of the oldest band still in flight, or, with none in flight, to the low of the band
 presented next, never beyond landed. It must not jump to reserved, because the next
 band of the same segment may already need rows that have landed. The scheduler
@@ -118,10 +118,13 @@ A returned beat passes ``LAND_STAGES`` registers (one) in the fetch before it
 reaches the buffers' write port, and the window counts a row as landed only when its
 last beat leaves them. The landed pointer is therefore also the write position of
 the beat at the port. A read block given ``CHBUF_WR_LAT`` cycle after a write returns
-the new sample, and a band that needs the row issues one cycle after the landing at
-the earliest and reads no sooner than five cycles after its issue, so no band reads
-a row before it is written. An assertion in the datapath checks that margin on every
-band.
+the new sample, and a band that needs the row issues two cycles after the landing at
+the earliest (the landed pointer and the band's go-ahead are both registered) and
+reads no sooner than six cycles after its issue (``DELAY_ISSUE_LAT`` plus the
+array's four stages to its read request), so no band reads a row before it is
+written. An assertion in the datapath checks, on every band, only that its first
+read comes at least ``CHBUF_WR_LAT`` - 1 cycles after its issue. It guards the
+constants against a longer write path and never looks at a landing time.
 
 A band's range comes from the same arithmetic as the delay generator. The minimum
 delay is at its first row, offset 0 and the leading transmit column, the maximum at

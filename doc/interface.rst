@@ -719,7 +719,12 @@ register is ignored without error. Reserved bits read 0.
      - words ``j`` = 6 and 7 of set ``p``, which hold no tap
 
 Counters are 32 bits and wrap. A read returns the value before any increment in the
-same cycle. ``ACQ_LENGTH``, ``OFFSET``, ``MASK``, ``EQ_COEF`` and ``INTERP_COEF`` are
+same cycle. ``CNT_DROP_RING``, ``CNT_DROP_FIFO``, ``CNT_DISCARDED``,
+``CNT_IGNORED_FRAMES``, ``CNT_CAPTURE_SAT`` and ``CNT_OUT_SAT`` take an event one
+cycle later than the other counters, because their increments are registered
+before the add, so a read whose access phase is in the cycle after the event still
+returns the count before it. ``IRQ_STATUS.DROP`` and ``IRQ_STATUS.DISCARD`` can
+therefore lead their counters by one cycle. ``ACQ_LENGTH``, ``OFFSET``, ``MASK``, ``EQ_COEF`` and ``INTERP_COEF`` are
 shadowed: a write changes only the register and takes effect at the next
 ``CTRL.ARM``. The ring bases and sizes must be written only while ``CTRL.ENABLE`` is
 0 and capture is disarmed. In the reduced build ``OFFSET`` has 16 entries and
