@@ -359,3 +359,45 @@ frame-domain reset against the end of an arming wait.
        depending on the core cycle in which the wait ends; a record counts at its
        write response; starts count only once the frame domain is armed.
      - ``top_arm_wait_race``
+
+Distribution stages
+-------------------
+
+The per-group copies of the array's, the buffers' and the output stage's
+broadcasts, the array's later read done, the frame-reset tree, and the register
+file's registered write and increments were reviewed after their RTL was written,
+by a reviewer who had no part in them, against the specification, the architecture
+and the RTL. The reviewer recounted every changed latency from the stage lists and
+worked landing, reading and release of rows, resets in mid-operation and APB
+accesses around the new write path through cycle by cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - A drop report pulses in cycle t together with ``IRQ_STATUS.DROP``. A read of
+       ``CNT_DROP_RING`` with its access phase in t+2 returns the old count, because
+       the register file now registers the increment before the add. The
+       specification said a read returns every increment of an earlier cycle. The
+       same holds for five other counters.
+     - medium
+     - The specification names the six counters, states their one-cycle lag and
+       that the two interrupt bits can lead them. The two drop counters take
+       single-bit increments and need no registered increment, but were left with
+       the others.
+     - ``regs`` unit test (its checker expects the lag for exactly these six)
+   * - 34
+     - The architecture said a band reads no sooner than five cycles after its
+       issue and issues one cycle after a landing, that an assertion checks the
+       landing margin, and that a band releases its rows after its last read
+       request. After the change the figures are six and two, the assertion only
+       guards the constants, and the release follows the last returned window.
+     - low
+     - The architecture gives the new figures and says what the assertion checks.
+     - documents only
