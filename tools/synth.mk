@@ -11,11 +11,14 @@ SYNTH_VT ?= RVT
 SYNTH_THREADS ?= 4
 # Synthesis aims at 88% of the period: left to its own estimate it trades the
 # slack for area and builds ripple-carry adders that its timing report then shows
-# late. The constraints and the reports keep the full period. A module kept at full
-# size is built once from the budgets at its ports and needs more: at 12% the
-# slice's weight adders came out as ripple chains 36 ps late in the report, and at
-# 14% and 16% the paths into its ports missed, while 18% to 22% met.
-SYNTH_MARGIN ?= $(if $(SYNTH_KEEP_SIZE),0.20,0.12)
+# late. The constraints and the reports keep the full period. The array at full
+# size, whose slice is built once from the budgets at its ports, needs more: at 12%
+# the slice's weight adders came out as ripple chains 36 ps late in the report, and
+# at 14% and 16% the paths into its ports missed, while 18% to 22% met. Other units
+# keep 12%, because at 20% the summing network missed by 171 ps in the report and
+# the window controller by 6 ps in the estimate, against +23 and +263 ps at 12%.
+SYNTH_WIDE_MARGIN := cbf_top cbf_datapath cbf_interp_array
+SYNTH_MARGIN ?= $(if $(and $(SYNTH_KEEP_SIZE),$(filter $(SYNTH_TOP),$(SYNTH_WIDE_MARGIN))),0.20,0.12)
 SYNTH_SDC := syn/cbf.sdc
 SYNTH_MACROS := fakeram7_256x256
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
