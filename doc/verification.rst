@@ -229,7 +229,9 @@ Tests
 -----
 
 Every test is self-checking and fails on the first mismatch or assertion. "Both"
-sizes means the reduced build (16 channels, 2 depths) and the full build.
+sizes means the reduced build (16 channels, 2 depths) and the full build. ``make
+test`` runs every test at the reduced size and the first seed of ``top_single`` and
+``top_compound`` at full size. ``make test-full`` runs every other full-size seed.
 
 .. list-table::
    :header-rows: 1
@@ -406,6 +408,5 @@ sizes means the reduced build (16 channels, 2 depths) and the full build.
      - each reset alone in mid-traffic, re-arming, a bit-exact ensemble after each,
        and accesses in the first cycle after each reset
 
-The coverage run leaves out the full-size builds of ``datapath``, ``interp_slice``,
-``top_single``, ``top_compound`` and ``top_stream`` to save time, and every other
-test runs at its sizes and seeds.
+The coverage run leaves out every full-size build except that of ``delay_gen`` to
+save time, and runs every test at the reduced size with all its seeds.
