@@ -11,13 +11,15 @@ SYNTH_VT ?= RVT
 SYNTH_THREADS ?= 4
 # Synthesis aims at 88% of the period: left to its own estimate it trades the
 # slack for area and builds ripple-carry adders that its timing report then shows
-# late. The constraints and the reports keep the full period. The array at full
-# size, whose slice is built once from the budgets at its ports, needs more: at 12%
-# the slice's weight adders came out as ripple chains 36 ps late in the report, and
-# at 14% and 16% the paths into its ports missed, while 18% to 22% met. Other units
-# keep 12%, because at 20% the summing network missed by 171 ps in the report and
-# the window controller by 6 ps in the estimate, against +23 and +263 ps at 12%.
-SYNTH_WIDE_MARGIN := cbf_top cbf_datapath cbf_interp_array
+# late. The constraints and the reports keep the full period. A design that holds a
+# module kept at full size (the slice or the flop RAM, see SYNTH_KEEP) is built from
+# the budgets at that module's ports and needs more: at 12% the slice's weight
+# adders came out as ripple chains 36 ps late in the report, and at 14% and 16% the
+# paths into its ports missed, while 18% to 22% met; the capture writer missed by
+# 40 ps at 12% and met at 20%. Other units keep 12%, because at 20% the summing
+# network missed by 171 ps in the report and the window controller by 6 ps in the
+# estimate, against +23 and +263 ps at 12%.
+SYNTH_WIDE_MARGIN := cbf_top cbf_datapath cbf_interp_array cbf_chbuf cbf_capture_writer cbf_axi_rf_wr
 SYNTH_MARGIN ?= $(if $(and $(SYNTH_KEEP_SIZE),$(filter $(SYNTH_TOP),$(SYNTH_WIDE_MARGIN))),0.20,0.12)
 SYNTH_SDC := syn/cbf.sdc
 SYNTH_MACROS := fakeram7_256x256
