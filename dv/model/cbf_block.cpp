@@ -265,6 +265,8 @@ void Block::core_reset() {
   current_rows_ = current_limit_ = 0;
   next_slot_ = 0;
   std::fill(std::begin(slot_occupant_), std::end(slot_occupant_), int64_t(-1));
+  free_min_low_ = free_min_high_ = kNumSlots;
+  last_free_read_ = FreeRange{kNumSlots, kNumSlots, kNumSlots, kNumSlots};
 
   halted_ = false;
   halt_cause_ = kHaltNone;
@@ -304,6 +306,7 @@ bool Block::mapped(uint32_t a) const {
   int mask_words = (num_channels_ + 31) / 32;
   if (a <= reg::kDescTail) return a != 0x01C && a != 0x03C;
   if (a >= reg::kCplBaseLow && a <= reg::kCplTail) return true;
+  if (a == reg::kAcqFree) return true;
   if (a >= reg::kCntCaptured && a <= reg::kCntAborted) return true;
   if (a >= reg::kPerfCycles && a <= reg::kPerfIdle) return true;
   if (a >= reg::kOffset && a < reg::kOffset + 4u * num_channels_) return true;
@@ -319,6 +322,7 @@ bool Block::writable(uint32_t a) const {
     case reg::kStatus:
     case reg::kDescHead:
     case reg::kCplHead:
+    case reg::kAcqFree:
       return false;
     default:
       break;
@@ -483,6 +487,14 @@ uint32_t Block::read_value(uint32_t a, uint32_t* check, bool* is_mapped) const {
       return cpl_head_;
     case reg::kCplTail:
       return cpl_tail_;
+    case reg::kAcqFree: {
+      // Reads go through apb_read(), which restarts FREE_MIN
+      const FreeRange& f = last_free_read_;
+      *check = ~(reg::kAcqFreeFree | reg::kAcqFreeMin);
+      if (f.free_low == f.free_high) *check |= reg::kAcqFreeFree;
+      if (f.min_low == f.min_high) *check |= reg::kAcqFreeMin;
+      return uint32_t(f.free_low) | uint32_t(f.min_low) << reg::kAcqFreeMinShift;
+    }
     case reg::kCntCaptured:
       if (!settled) *check = 0;
       return cnt_captured_;
@@ -522,9 +534,54 @@ uint32_t Block::read_value(uint32_t a, uint32_t* check, bool* is_mapped) const {
 RegisterRead Block::apb_read(uint32_t addr) {
   RegisterRead r{};
   bool is_mapped = false;
+  if ((addr & 0xFFC) == reg::kAcqFree) last_free_read_ = read_free();
   r.data = read_value(addr & 0xFFC, &r.check_mask, &is_mapped);
   r.slverr = !is_mapped;
   return r;
+}
+
+int Block::free_slots() const {
+  int n = 0;
+  for (int64_t holder : slot_occupant_) n += holder < 0 ? 1 : 0;
+  return n;
+}
+
+// Held slots the block may already have freed: those of ensembles and discards that have
+// not retired in the model, and those of starts that may have been ring drops
+int Block::free_slack() const {
+  int n = 0;
+  for (int64_t holder : slot_occupant_) {
+    if (holder < 0) continue;
+    const AcqInfo& a = acqs_.at(uint64_t(holder));
+    bool maybe_dropped = (a.possible & kDropRing) != 0 && a.possible != kDropRing;
+    n += (maybe_dropped || a.resolved_owner) ? 1 : 0;
+  }
+  return n;
+}
+
+// A start took a slot. The block reaches this count too once the start has crossed, less
+// any slots it has already freed that the model still counts as held.
+void Block::note_take() {
+  int free = free_slots();
+  free_min_low_ = std::min(free_min_low_, free);
+  free_min_high_ = std::min(free_min_high_, free + free_slack());
+}
+
+// FREE_MIN covers the cycles up to the read and restarts from FREE in the cycle after. A
+// read while the ring moves predicts nothing, since a start may not have reached the core
+// yet, and leaves FREE_MIN open until the next read.
+Block::FreeRange Block::read_free() {
+  FreeRange f{0, kNumSlots, 0, kNumSlots};
+  if (ring_still_) {
+    int free = free_slots();
+    f.free_low = free;
+    f.free_high = free + free_slack();
+    f.min_low = std::min(free_min_low_, f.free_low);
+    f.min_high = std::min(free_min_high_, f.free_high);
+  }
+  free_min_low_ = f.free_low;
+  free_min_high_ = f.free_high;
+  return f;
 }
 
 bool Block::irq() const { return (irq_status_ & irq_enable_) != 0; }
@@ -716,7 +773,10 @@ void Block::start_acquisition() {
   if ((possible & kCaptured) && cap_errors_.count(key)) possible = uint8_t((possible & ~kCaptured) | kWriteErr);
   a.possible = possible;
   if (!single_bit(possible)) unsettled_++;
-  if (possible != kDropRing) slot_occupant_[a.slot] = int64_t(id);
+  if (possible != kDropRing) {
+    slot_occupant_[a.slot] = int64_t(id);
+    note_take();
+  }
 
   current_acq_ = id;
   current_rows_ = 0;

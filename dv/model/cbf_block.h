@@ -34,6 +34,7 @@ constexpr uint32_t kCplBaseHigh = 0x044;
 constexpr uint32_t kCplSize = 0x048;
 constexpr uint32_t kCplHead = 0x04C;
 constexpr uint32_t kCplTail = 0x050;
+constexpr uint32_t kAcqFree = 0x058;
 constexpr uint32_t kCntCaptured = 0x060;
 constexpr uint32_t kCntDropRing = 0x064;
 constexpr uint32_t kCntDropFifo = 0x068;
@@ -75,7 +76,12 @@ constexpr uint32_t kIrqDrop = 1u << 2;
 constexpr uint32_t kIrqDiscard = 1u << 3;
 constexpr uint32_t kIrqError = 1u << 4;
 
-constexpr uint32_t kIdValue = 0xCBF00300u;
+constexpr uint32_t kAcqFreeFree = 0x7Fu;
+constexpr uint32_t kAcqFreeMin = 0x7Fu << 8;
+constexpr int kAcqFreeMinShift = 8;
+constexpr uint32_t kAcqFreeReset = 0x4040u;
+
+constexpr uint32_t kIdValue = 0xCBF00310u;
 }  // namespace reg
 
 enum Status : uint8_t {
@@ -241,6 +247,21 @@ class Block {
   char fate(uint32_t epoch, uint32_t seq) const;
   int slot_of(uint32_t epoch, uint32_t seq) const;
 
+  // ACQ_FREE. The block takes a slot when the start reaches the core, after the model does,
+  // and frees an ensemble's slots before its record, so ahead of the model, which learns of
+  // them from the record. A read therefore predicts ranges, exact only once the ring has
+  // been still: no start, epoch end or record for some cycles, which the harness judges
+  // before each read. A read restarts FREE_MIN.
+  struct FreeRange {
+    int free_low, free_high;  // FREE
+    int min_low, min_high;    // FREE_MIN
+  };
+  void set_ring_still(bool still) { ring_still_ = still; }
+  const FreeRange& last_free_read() const { return last_free_read_; }
+  // Slots free by the model's count, and how many more the block may have free
+  int free_slots() const;
+  int free_slack() const;
+
  private:
   enum class CaptureState { kDisarmed, kArming, kArmed };
   enum FateBit : uint8_t {
@@ -332,6 +353,8 @@ class Block {
   bool mapped(uint32_t addr) const;
   void warn(const std::string& text);
   bool has_unsettled() const;
+  void note_take();
+  FreeRange read_free();
 
   int num_channels_;
   int row_bytes_;
@@ -372,6 +395,12 @@ class Block {
   int current_limit_ = 0;
   int next_slot_ = 0;
   int64_t slot_occupant_[64];
+
+  // Bounds of FREE_MIN since the last read of ACQ_FREE
+  bool ring_still_ = true;
+  int free_min_low_ = 64;
+  int free_min_high_ = 64;
+  FreeRange last_free_read_{64, 64, 64, 64};
 
   // Engine
   bool halted_ = false;

@@ -99,14 +99,14 @@ int16_t image_pixel(const Block& b, const RecordResult& r, int row, int col) {
 
 void test_registers() {
   Block b(128);
-  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00300u);
+  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00310u);
   CHECK_EQ(b.apb_read(reg::kParam).data, 0x20400880u);
   CHECK_EQ(b.apb_read(reg::kAcqLength).data, 2560);
   CHECK_EQ(b.apb_read(reg::kEqCoef).data, 1024);
   CHECK_EQ(b.apb_read(reg::kEqCoef + 4).data, 0);
   CHECK_EQ(b.apb_read(reg::kStatus).data, 0);
   CHECK_EQ(b.apb_read(reg::kCtrl).data, 0);
-  CHECK_EQ(b.apb_read(0x001).data, 0xCBF00300u);
+  CHECK_EQ(b.apb_read(0x001).data, 0xCBF00310u);
 
   // unmapped: error and zero, also for writes
   for (uint32_t a : {0x01Cu, 0x03Cu, 0x054u, 0x088u, 0x0B0u, 0x0FCu, 0x31Cu, 0x820u, 0xFFCu}) {
@@ -123,7 +123,7 @@ void test_registers() {
 
   // read-only writes are ignored without error
   CHECK(!b.apb_write(reg::kId, 0));
-  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00300u);
+  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00310u);
   CHECK(!b.apb_write(reg::kCntIgnoredFrames, 5));
   CHECK_EQ(b.apb_read(reg::kCntIgnoredFrames).data, 0);
 
@@ -890,6 +890,103 @@ void test_frame_reset() {
   CHECK_EQ(rig.read(reg::kCntIgnoredFrames), before + 2);
 }
 
+// ACQ_FREE: slots taken at starts and freed with their ensemble or at a core reset, and
+// FREE_MIN restarting at each read
+void test_acq_free() {
+  {
+    Block b;
+    RegisterRead r = b.apb_read(reg::kAcqFree);
+    CHECK(!r.slverr);
+    CHECK_EQ(r.data, reg::kAcqFreeReset);
+    CHECK_EQ(r.check_mask, 0xFFFFFFFFu);
+    CHECK(!b.apb_write(reg::kAcqFree, 0));
+    CHECK_EQ(b.apb_read(reg::kAcqFree).data, reg::kAcqFreeReset);
+  }
+
+  // With the engine on, an ensemble frees its slots as it retires
+  {
+    Rig rig;
+    Block& b = rig.b;
+    rig.write(reg::kAcqLength, 1);
+    rig.arm();
+    rig.acquisitions(3);
+    CHECK_EQ(b.free_slots(), 61);
+    CHECK_EQ(rig.read(reg::kAcqFree), 61u | 61u << 8);
+    CHECK_EQ(rig.read(reg::kAcqFree), 61u | 61u << 8);
+    rig.queue(plain(2, 0));
+    CHECK_EQ(b.records().size(), 1);
+    CHECK_EQ(rig.read(reg::kAcqFree), 63u | 61u << 8);
+    CHECK_EQ(rig.read(reg::kAcqFree), 63u | 63u << 8);
+  }
+
+  // With the engine off the ring fills, the 65th start is dropped and leaves FREE at 0
+  {
+    Rig rig;
+    Block& b = rig.b;
+    rig.write(reg::kAcqLength, 1);
+    rig.write(reg::kCtrl, reg::kCtrlArm);
+    b.arm_done();
+    rig.acquisitions(65);
+    CHECK_EQ(b.fate(1, 64), 'R');
+    CHECK_EQ(rig.read(reg::kAcqFree), 0u);
+    CHECK_EQ(rig.read(reg::kAcqFree), 0u);
+    b.core_reset();
+    CHECK_EQ(rig.read(reg::kAcqFree), reg::kAcqFreeReset);
+  }
+
+  // A frame reset frees nothing while a queued ensemble holds the slots; the ensemble
+  // frees them, the aborted one included, when it ends
+  {
+    Rig rig;
+    Block& b = rig.b;
+    rig.write(reg::kAcqLength, 4);
+    rig.write(reg::kCtrl, reg::kCtrlArm);
+    b.arm_done();
+    rig.queue(plain(4, 0));
+    rig.acquisitions(2, 4);
+    rig.acquisition(2, nullptr, false);
+    b.frame_reset();
+    CHECK_EQ(b.fate(1, 2), 'A');
+    CHECK_EQ(rig.read(reg::kAcqFree), 61u | 61u << 8);
+    rig.write(reg::kCtrl, reg::kCtrlEnable);
+    CHECK_EQ(b.records().size(), 1);
+    CHECK_EQ(rig.record(0).record.status, kStatusEpochEnd);
+    CHECK_EQ(rig.read(reg::kAcqFree), 64u | 61u << 8);
+  }
+
+  // Observed mode: a resolved ensemble may have freed its slots already, and a read while
+  // the ring moves predicts nothing and leaves FREE_MIN open until the next
+  {
+    Rig rig;
+    Block& b = rig.b;
+    b.set_auto_retire(false);
+    rig.write(reg::kAcqLength, 1);
+    rig.arm();
+    rig.queue(plain(1, 0));
+    rig.acquisitions(1);
+    RegisterRead r = b.apb_read(reg::kAcqFree);
+    CHECK_EQ(r.check_mask & reg::kAcqFreeFree, 0);
+    CHECK_EQ(b.last_free_read().free_low, 63);
+    CHECK_EQ(b.last_free_read().free_high, 64);
+    CHECK_EQ(r.check_mask & reg::kAcqFreeMin, reg::kAcqFreeMin);  // the take came before any free
+    CHECK_EQ(b.last_free_read().min_low, 63);
+    CHECK_EQ(b.last_free_read().min_high, 63);
+    b.set_ring_still(false);
+    r = b.apb_read(reg::kAcqFree);
+    CHECK_EQ(r.check_mask, ~(reg::kAcqFreeFree | reg::kAcqFreeMin));
+    b.set_ring_still(true);
+    RecordResult result;
+    Record seen{};
+    CHECK(b.retire_next(&seen, &result));
+    b.apb_read(reg::kAcqFree);
+    CHECK_EQ(b.last_free_read().free_low, 64);
+    CHECK_EQ(b.last_free_read().free_high, 64);
+    CHECK_EQ(b.last_free_read().min_low, 0);
+    CHECK_EQ(b.last_free_read().min_high, 64);
+    CHECK_EQ(rig.read(reg::kAcqFree), 64u | 64u << 8);
+  }
+}
+
 // Observed mode: an acquisition whose slot holder is resolved but not retired may go
 // either way; the record seen settles it
 void test_observed() {
@@ -998,6 +1095,7 @@ void run_block_tests() {
   test_descriptor_checks();
   test_errors();
   test_frame_reset();
+  test_acq_free();
   test_observed();
   test_reduced_build();
   test_record_format();
