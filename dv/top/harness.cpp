@@ -164,9 +164,15 @@ void Harness::post_write(uint32_t addr, uint32_t data) {
 
 uint32_t Harness::apb_done_read(uint32_t addr, uint32_t data, bool slverr, bool check) {
   if (!model_registers_) return data;
+  bool free_read = (addr & 0xFFC) == cbf::reg::kAcqFree;
+  if (free_read) {
+    read_still_ = ring_still();
+    model_.set_ring_still(read_still_);
+  }
   cbf::RegisterRead expected = model_.apb_read(addr);
   model_warnings("register read");
   if (!check || unchecked_.count(addr & 0xFFC)) return data;
+  if (free_read) check_acq_free(data);
   register_reads_checked_++;
   if (slverr != expected.slverr) {
     log_.error("read 0x%03x: PSLVERR %d, expected %d", addr, int(slverr), int(expected.slverr));
@@ -178,8 +184,33 @@ uint32_t Harness::apb_done_read(uint32_t addr, uint32_t data, bool slverr, bool 
   return data;
 }
 
+// FREE and FREE_MIN within the model's ranges, whose bounds are equal while the ring is still
+void Harness::check_acq_free(uint32_t data) {
+  const cbf::Block::FreeRange& r = model_.last_free_read();
+  uint32_t free = data & cbf::reg::kAcqFreeFree;
+  uint32_t min = (data & cbf::reg::kAcqFreeMin) >> cbf::reg::kAcqFreeMinShift;
+  if (free > 64 || min > free) log_.error("ACQ_FREE 0x%08x: FREE %u, FREE_MIN %u", data, free, min);
+  if (free < uint32_t(r.free_low) || free > uint32_t(r.free_high)) {
+    log_.error("ACQ_FREE 0x%08x: FREE %u, expected %d to %d", data, free, r.free_low, r.free_high);
+  }
+  if (min < uint32_t(r.min_low) || min > uint32_t(r.min_high)) {
+    log_.error("ACQ_FREE 0x%08x: FREE_MIN %u, expected %d to %d", data, min, r.min_low, r.min_high);
+  }
+}
+
+void Harness::wait_ring_still(uint64_t timeout) {
+  wait_until("the ring still", timeout, [this] { return ring_still(); });
+}
+
+Harness::AcqFree Harness::read_acq_free() {
+  uint32_t data = read(cbf::reg::kAcqFree);
+  return AcqFree{data & cbf::reg::kAcqFreeFree, (data & cbf::reg::kAcqFreeMin) >> cbf::reg::kAcqFreeMinShift,
+                 read_still_};
+}
+
 void Harness::apb_done_write(uint32_t addr, uint32_t data, uint32_t strobe, bool slverr) {
   if (!model_registers_) return;
+  last_ring_event_ = now_;
   bool expected = model_.apb_write(addr, data, uint8_t(strobe));
   model_warnings("register write");
   if (slverr != expected) log_.error("write 0x%03x: PSLVERR %d, expected %d", addr, int(slverr), int(expected));
@@ -489,6 +520,7 @@ void Harness::core_reset(int cycles, bool start_after) {
   rst_next_ = false;
   model_.core_reset();
   model_warnings("core reset");
+  last_ring_event_ = now_ + uint64_t(cycles);
   desc_tail_ = cpl_tail_ = 0;
   queued_ = records_.size();
   regions_.clear();
@@ -698,6 +730,7 @@ Frame Harness::frame_cycle() {
       track_in_acq_ = false;
     }
     frame_rst_driven_ = true;
+    last_ring_event_ = now_;
     return f;
   }
   if (frame_rst_driven_) {
@@ -710,6 +743,7 @@ Frame Harness::frame_cycle() {
   }
   model_.frame(f.valid, f.start, frames_.data());
   model_warnings("frame");
+  if (f.valid && f.start) last_ring_event_ = now_;
   track_frame(f.valid, f.start);
   if (f.valid) last_frame_cycle_ = now_;
   return f;
@@ -811,6 +845,7 @@ void Harness::b_done(AxiPort& port, const Burst& b) {
     return;
   }
   if (in_cpl_ring(b.addr) && records_in_flight_ > 0) model_.set_records_in_flight(--records_in_flight_);
+  if (in_cpl_ring(b.addr)) last_ring_event_ = now_;
   if (!address_checks_) return;
   if (!in_cpl_ring(b.addr)) {
     if (const ImageRegion* r = region_of(b.addr)) {

@@ -120,6 +120,19 @@ class Harness : public AxiPort::Hooks {
   // Registers whose value depends on clock-crossing timing after some event
   void uncheck_register(uint32_t addr) { unchecked_.insert(addr); }
 
+  // ACQ_FREE is predicted exactly only while the ring is still: no start frame, register
+  // write, record or reset for kRingStillCycles. Every read is checked against the model's
+  // ranges and against FREE_MIN <= FREE <= 64.
+  static constexpr uint64_t kRingStillCycles = 1000;
+  struct AcqFree {
+    uint32_t free;
+    uint32_t min;
+    bool still;  // read while the ring was still
+  };
+  bool ring_still() const { return now_ >= last_ring_event_ + kRingStillCycles; }
+  void wait_ring_still(uint64_t timeout = 2'000'000);
+  AcqFree read_acq_free();
+
   // Parts the tests reach into
   cbf::Block& model() { return model_; }
   AxiPort& rf() { return rf_; }
@@ -183,6 +196,7 @@ class Harness : public AxiPort::Hooks {
   void final_checks();
   void model_warnings(const char* where);
   void apb_done_write(uint32_t addr, uint32_t data, uint32_t strobe, bool slverr);
+  void check_acq_free(uint32_t data);
   uint32_t apb_done_read(uint32_t addr, uint32_t data, bool slverr, bool check);
   void on_record(uint64_t addr, const uint8_t* bytes, bool failed);
   void notify(const char* kind, AxiPort& port, const Burst& b, uint64_t addr);
@@ -261,6 +275,8 @@ class Harness : public AxiPort::Hooks {
   std::map<uint64_t, uint64_t> record_beat_cycles_;        // completion entry -> cycle of its data beat
   std::map<int, uint64_t> slot_written_;                   // slot -> last capture write response
   int records_in_flight_ = 0;  // record bursts between AW and B
+  uint64_t last_ring_event_ = 0;
+  bool read_still_ = false;  // the last ACQ_FREE read was taken while the ring was still
 
   // Start frame planned for the first frame-clock cycle after a core reset
   bool start_on_release_ = false;
