@@ -1,5 +1,6 @@
 // Acquisitions back to back at 8 GSPS until the ring overflows, then a 20 kHz stream that
-// recovers, and a check that the drained ring has every slot free
+// recovers, with ACQ_FREE read throughout, and a check that the drained ring has every
+// slot free
 
 #include "../../top/harness.h"
 
@@ -24,7 +25,25 @@ constexpr int kSlowAngles[3] = {8, 2, 2};
 constexpr int kSlowPeriod = 3125;  // frames, 20 kHz
 constexpr int kSlots = 64;
 
+// ACQ_FREE is read this often while the ring fills; an acquisition start is seen by the
+// core well within it
+constexpr uint64_t kPollCycles = 1500;
+
 int bits(uint32_t mask) { return __builtin_popcount(mask); }
+
+// One read of ACQ_FREE and the acquisition starts driven before it
+struct Poll {
+  top::Harness::AcqFree value;
+  size_t starts;
+};
+
+// FREE and FREE_MIN of a read at a still ring, against the expected values
+void expect_free(top::Harness& h, const top::Harness::AcqFree& f, uint32_t free, uint32_t min, const char* when) {
+  if (!f.still) h.log().error("test: ACQ_FREE %s read while the ring moved", when);
+  if (f.free != free || f.min != min) {
+    h.log().error("ACQ_FREE %s: FREE %u, FREE_MIN %u, expected %u and %u", when, f.free, f.min, free, min);
+  }
+}
 
 }  // namespace
 
@@ -37,6 +56,8 @@ void top::test_main(Harness& h) {
   h.configure(s);
   h.arm();
   const uint32_t epoch = h.model().epoch();
+  h.wait_ring_still();
+  expect_free(h, h.read_acq_free(), kSlots, kSlots, "before the burst");
 
   // Capture bursts seen for each acquisition, from its start to the next start on its slot
   std::vector<int> bursts;
@@ -79,7 +100,24 @@ void top::test_main(Harness& h) {
   h.idle_frames(kSlowPeriod - kRows);
   h.acquire(slow, kRows, kSlowPeriod, wave, false, on_start);
   acquisitions += slow;
-  h.wait_records(size_t(ensembles), 40'000'000);
+
+  // ACQ_FREE read at intervals until the last record. Slots are freed ahead of the model,
+  // which learns of them from the records, and taken after it, so FREE never reads below
+  // the model's count.
+  std::vector<Poll> polls;
+  const uint64_t give_up = h.cycle() + 40'000'000;
+  while (h.records().size() < size_t(ensembles)) {
+    const uint64_t next = h.cycle() + kPollCycles;
+    h.wait_until("records or the next ACQ_FREE read", give_up - std::min(give_up, h.cycle()) + 1,
+                 [&h, next, ensembles] { return h.records().size() >= size_t(ensembles) || h.cycle() >= next; });
+    Poll p{h.read_acq_free(), bursts.size()};
+    int counted = h.model().free_slots();
+    if (int(p.value.free) < counted) {
+      h.log().error("ACQ_FREE FREE %u after %zu starts, below the %d slots free by the model", p.value.free,
+                    p.starts, counted);
+    }
+    polls.push_back(p);
+  }
   h.quiesce();
 
   // Dropped angles in the masks, each one an acquisition with no capture write
@@ -124,6 +162,42 @@ void top::test_main(Harness& h) {
   }
   if (h.read(kStatus) & kStatusBusy) h.log().error("STATUS.BUSY set with every record written");
 
+  // The first ring drop found every slot in use, since slots are taken in ring order and
+  // freed in the same order until a drop leaves one behind. The core sees its start
+  // within a poll interval, so one of the two reads after the start frame shows
+  // FREE_MIN = 0.
+  uint32_t first_drop = UINT32_MAX;
+  for (uint32_t seq = 0; seq < uint32_t(acquisitions) && first_drop == UINT32_MAX; seq++) {
+    if (h.model().fate(epoch, seq) == 'R') first_drop = seq;
+  }
+  size_t zero_reads = 0;
+  uint32_t lowest = kSlots;
+  for (const Poll& p : polls) {
+    zero_reads += p.value.free == 0 ? 1 : 0;
+    lowest = std::min(lowest, p.value.min);
+  }
+  if (drop_ring > 0 && first_drop == UINT32_MAX) h.log().error("test: no ring drop in the model's fates");
+  if (first_drop != UINT32_MAX) {
+    size_t i = 0;
+    while (i < polls.size() && polls[i].starts <= first_drop) i++;
+    uint32_t min = kSlots;
+    for (size_t j = i; j < polls.size() && j < i + 2; j++) min = std::min(min, polls[j].value.min);
+    if (i >= polls.size() || min != 0) {
+      h.log().error("ACQ_FREE: FREE_MIN %u in the two reads after the start of acquisition %u, the first ring "
+                    "drop, expected 0",
+                    min, first_drop);
+    }
+  }
+  h.notef("top_overload: %zu ACQ_FREE reads while the ring filled, %zu with FREE = 0, lowest FREE_MIN %u; "
+          "first ring drop at acquisition %d",
+          polls.size(), zero_reads, lowest, first_drop == UINT32_MAX ? -1 : int(first_drop));
+
+  // Drained: every slot free, and FREE_MIN restarts from FREE at each read
+  h.wait_ring_still();
+  top::Harness::AcqFree drained = h.read_acq_free();
+  if (drained.free != kSlots) h.log().error("ACQ_FREE: FREE %u once drained, expected %d", drained.free, kSlots);
+  expect_free(h, h.read_acq_free(), kSlots, kSlots, "read twice once drained");
+
   // The drained ring takes exactly 64 acquisitions with the engine off, so no slot leaked
   h.set_enable(false);
   const uint32_t first = uint32_t(acquisitions);
@@ -134,8 +208,31 @@ void top::test_main(Harness& h) {
   last.num_angles = 1;
   h.queue(last, false, 0x82FF);
   h.acquire(kSlots + 1, 8, 8, wave, true, on_start);
+
+  // With the engine off nothing is freed, so FREE falls one slot at a time and FREE_MIN,
+  // which covers the cycles since the read before, equals it at every read
+  std::vector<uint32_t> falling;
+  while (!h.frames().idle()) {
+    top::Harness::AcqFree f = h.read_acq_free();
+    if (f.min != f.free) {
+      h.log().error("ACQ_FREE while the ring fills with the engine off: FREE %u, FREE_MIN %u, expected equal",
+                    f.free, f.min);
+    }
+    if (!falling.empty() && f.free > falling.back()) {
+      h.log().error("ACQ_FREE: FREE rose from %u to %u with the engine off", falling.back(), f.free);
+    }
+    if (falling.empty() || f.free != falling.back()) falling.push_back(f.free);
+  }
   h.wait_frames();
   h.quiesce(2000);
+  h.wait_ring_still();
+  expect_free(h, h.read_acq_free(), 0, 0, "with the ring full");
+  expect_free(h, h.read_acq_free(), 0, 0, "read twice with the ring full");
+  h.notef("top_overload: FREE took %zu values while 65 acquisitions filled the drained ring", falling.size());
+  if (falling.size() < size_t(kSlots / 2)) {
+    h.log().error("ACQ_FREE: FREE took only %zu values while the ring filled, expected at least %d", falling.size(),
+                  kSlots / 2);
+  }
   uint32_t ring_drops = h.read(kCntDropRing) - drop_ring;
   if (ring_drops != 1) {
     h.log().error("%u of %d acquisitions into the drained ring dropped, expected 1", ring_drops, kSlots + 1);
@@ -152,6 +249,12 @@ void top::test_main(Harness& h) {
   std::vector<int> statuses(kSlots / 8, cbf::kStatusOk);
   statuses.push_back(cbf::kStatusAllDropped);
   h.expect_statuses(size_t(ensembles) - statuses.size(), statuses);
+
+  // FREE_MIN keeps the full ring's 0 from the restart until the next read
+  h.quiesce();
+  h.wait_ring_still();
+  expect_free(h, h.read_acq_free(), kSlots, 0, "once the full ring drained");
+  expect_free(h, h.read_acq_free(), kSlots, kSlots, "read twice once the full ring drained");
 }
 
 static const top::TestRegistration registration("top_overload", top::test_main);

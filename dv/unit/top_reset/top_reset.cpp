@@ -1,5 +1,6 @@
 // Each reset alone in mid-traffic, an access and a frame start in the first cycle after
-// each, then re-arming and a bit-exact ensemble
+// each, then re-arming and a bit-exact ensemble. A core reset frees every slot of the
+// ring and a frame-domain reset frees none.
 
 #include "../../top/harness.h"
 
@@ -9,6 +10,21 @@ namespace {
 
 cbf::EnsembleParams params(top::Harness& h, int angles, int rows) {
   return top::fan_params(h.next_image(), angles, rows, 15.0, -10.0);
+}
+
+void expect_free(top::Harness& h, uint32_t free, uint32_t min, const char* when) {
+  top::Harness::AcqFree f = h.read_acq_free();
+  if (f.free != free || f.min != min) {
+    h.log().error("ACQ_FREE %s: FREE %u, FREE_MIN %u, expected %u and %u", when, f.free, f.min, free, min);
+  }
+}
+
+// Right after a core reset, whatever the ring held
+void expect_reset_free(top::Harness& h, const char* when) {
+  uint32_t value = h.read(cbf::reg::kAcqFree);
+  if (value != cbf::reg::kAcqFreeReset) {
+    h.log().error("ACQ_FREE 0x%08x %s, expected 0x%08x", value, when, cbf::reg::kAcqFreeReset);
+  }
 }
 
 }  // namespace
@@ -60,6 +76,7 @@ void top::test_main(Harness& h) {
   // ignored around it depends on the crossing
   h.uncheck_register(cbf::reg::kCntIgnoredFrames);
   h.core_reset(8);
+  expect_reset_free(h, "after a core reset with slots in use");
   records = h.records().size();
   h.configure(s);
   h.wait_frames();
@@ -76,6 +93,7 @@ void top::test_main(Harness& h) {
   // frame cycle after the reset ends and is not captured; the block then arms at once.
   uint64_t writes = h.rf().write_bursts();
   h.core_reset(6, true);
+  expect_reset_free(h, "after a core reset with the frame side idle");
   records = h.records().size();
   h.idle_frames(8);
   h.wait_frames();
@@ -90,6 +108,36 @@ void top::test_main(Harness& h) {
   h.acquire(4, length, 700, wave);
   records += 1;
   h.wait_records(records);
+
+  // Frame reset alone with the engine off, in the middle of the third acquisition of a
+  // queued 4-angle ensemble. The aborted acquisition keeps its slot like the two before
+  // it, and the ensemble frees all three when it ends with EPOCH_END.
+  h.quiesce(2000);
+  h.set_enable(false);
+  h.wait_ring_still();
+  expect_free(h, 64, 64, "with the ring empty");
+  const uint32_t epoch = h.model().epoch();
+  uint32_t third = 2;
+  while (h.model().fate(epoch, third - 2) != '-') third++;
+  h.queue(params(h, 4, 256), false, 9);
+  h.acquire(3, length, 700, wave);
+  h.wait_until("third acquisition under way", 4'000'000,
+               [&h, epoch, third] { return h.model().fate(epoch, third) != '-'; });
+  h.wait_cycles(200 * 8);
+  h.wait_ring_still();
+  expect_free(h, 61, 61, "with three acquisitions held, before the frame reset");
+  h.frame_reset(6);
+  h.wait_frames();
+  h.quiesce(2000);
+  h.wait_ring_still();
+  expect_free(h, 61, 61, "after the frame reset");
+  h.set_enable(true);
+  records += 1;
+  h.wait_records(records);
+  h.expect_statuses(records - 1, {cbf::kStatusEpochEnd});
+  h.quiesce(2000);
+  h.wait_ring_still();
+  expect_free(h, 64, 61, "once the ensemble ended");
 }
 
 static const top::TestRegistration registration("top_reset", top::test_main);

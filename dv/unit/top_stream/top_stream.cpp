@@ -1,6 +1,7 @@
 // Capture running at 20 kHz PRF through back-to-back 8-angle ensembles under random
-// backpressure: no acquisition dropped, images bit-exact, and per ensemble the cycles
-// per angle and the array's busy fraction against the sustained-input figures
+// backpressure: no acquisition dropped, images bit-exact, per ensemble the cycles per
+// angle and the array's busy fraction against the sustained-input figures, and the
+// ring's free slots after each record
 
 #include "../../top/harness.h"
 
@@ -63,6 +64,14 @@ void top::test_main(Harness& h) {
   h.configure(s);
   top::Perf start = top::read_perf(h);
   h.arm();
+  h.wait_ring_still();
+  top::Harness::AcqFree free = h.read_acq_free();
+  if (free.free != 64 || free.min != 64) {
+    h.log().error("ACQ_FREE before the first start: FREE %u, FREE_MIN %u, expected 64 and 64", free.free, free.min);
+  }
+  uint32_t lowest_min = free.min;
+  int free_reads = 0;
+  int ranged_reads = 0;
   for (int e = 0; e < ensembles; e++) {
     h.queue(eight_angle_params(h.image_address(e), kLength), false, 0x5000u + uint32_t(e));
   }
@@ -118,7 +127,32 @@ void top::test_main(Harness& h) {
     busy_sum += busy;
     window_sum += window;
     last = now;
+
+    // Once the ring is still, this ensemble's slots are free again and the starts since
+    // hold theirs. FREE_MIN covers the ensemble since the read before and must never reach
+    // 0 at this rate.
+    h.wait_ring_still();
+    free = h.read_acq_free();
+    free_reads++;
+    uint32_t starts = 0;
+    while (h.model().fate(epoch, starts) != '-') starts++;
+    uint32_t held = starts - 8u * uint32_t(e + 1);
+    // With a later ensemble already due, its slots may be freed before the model knows,
+    // and the harness checks FREE against the model's range instead
+    if (h.model().free_slack() != 0) {
+      ranged_reads++;
+    } else if (free.free != 64 - held) {
+      h.log().error("ACQ_FREE after record %d: FREE %u with %u acquisitions not yet beamformed, expected %u", e,
+                    free.free, held, 64 - held);
+    }
+    if (free.min == 0) h.log().error("ACQ_FREE after record %d: FREE_MIN 0 at 20 kHz", e);
+    lowest_min = std::min(lowest_min, free.min);
+    h.log().info("ACQ_FREE after record %d: FREE %u, FREE_MIN %u, %u acquisitions held", e, free.free, free.min,
+                 held);
   }
+  h.note(text("top_stream: lowest FREE_MIN %u over %d ensembles (%d reads of ACQ_FREE, one after each record, "
+              "%d of them checked against a range)",
+              lowest_min, ensembles, free_reads, ranged_reads));
 
   // Channel use from the first record to the last, with capture and beamforming overlapped
   h.channel_use(h.records().front().channels, h.records().back().channels, "top_stream");
