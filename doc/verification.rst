@@ -307,7 +307,9 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
    * - ``top_stream``
      - both
      - back-to-back 8-angle ensembles at 20 kHz PRF under backpressure with no
-       acquisition dropped, the sustained figures and the use of every AXI channel
+       acquisition dropped, the sustained figures and the use of every AXI channel.
+       After each record ``ACQ_FREE`` is read once the ring is still: ``FREE`` counts
+       the acquisitions not yet beamformed, and ``FREE_MIN`` never reaches 0.
    * - ``top_single``
      - both
      - single-angle ensembles back to back, each with its own descriptor, and the
@@ -324,7 +326,11 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - acquisitions back to back with every frame valid until the ring overflows,
        whole acquisitions dropped and counted, each dropped angle in its record's
        mask, then a 20 kHz stream with no drop after its first ensemble, and 64 free
-       slots once the queue has drained
+       slots once the queue has drained. ``ACQ_FREE`` is read throughout: ``FREE_MIN``
+       is 0 around the first ring drop and ``FREE`` is 64 once drained. With the
+       engine off the drained ring then takes exactly 64 acquisitions, ``FREE`` falls
+       one slot at a time with ``FREE_MIN`` equal to it, and a read at the full ring
+       and the read after it return 0 in both fields.
    * - ``top_reconfig``
      - both
      - a streamed run in which every ensemble has other angles, ``K``, F-number,
@@ -406,7 +412,17 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
    * - ``top_reset``
      - small
      - each reset alone in mid-traffic, re-arming, a bit-exact ensemble after each,
-       and accesses in the first cycle after each reset
+       and accesses in the first cycle after each reset. ``ACQ_FREE`` reads 0x4040
+       right after each core reset, and a frame-domain reset with the engine off
+       frees none of the three slots that a queued ensemble holds.
+
+The top-level harness checks every read of ``ACQ_FREE`` against the model. The
+block takes a slot a few cycles after the model sees the start frame, and frees an
+ensemble's slots before its record, which is where the model learns of it. So the
+model predicts ``FREE`` and ``FREE_MIN`` exactly only when the ring has been still,
+with no start frame, register write, record or reset in the last 1,000 core cycles.
+Other reads are checked against ``FREE_MIN <= FREE <= 64``, and ``FREE_MIN`` is
+left open until the next still read.
 
 The coverage run leaves out every full-size build except that of ``delay_gen`` to
 save time, and runs every test at the reduced size with all its seeds.
