@@ -31,9 +31,10 @@ constexpr uint64_t kPollCycles = 1500;
 
 int bits(uint32_t mask) { return __builtin_popcount(mask); }
 
-// One read of ACQ_FREE and the acquisition starts driven before it
+// One read of ACQ_FREE, then CNT_DROP_RING, and the acquisition starts driven before them
 struct Poll {
   top::Harness::AcqFree value;
+  uint32_t ring_drops;
   size_t starts;
 };
 
@@ -58,6 +59,7 @@ void top::test_main(Harness& h) {
   const uint32_t epoch = h.model().epoch();
   h.wait_ring_still();
   expect_free(h, h.read_acq_free(), kSlots, kSlots, "before the burst");
+  const uint32_t drop_ring_before = h.read(kCntDropRing);
 
   // Capture bursts seen for each acquisition, from its start to the next start on its slot
   std::vector<int> bursts;
@@ -110,7 +112,8 @@ void top::test_main(Harness& h) {
     const uint64_t next = h.cycle() + kPollCycles;
     h.wait_until("records or the next ACQ_FREE read", give_up - std::min(give_up, h.cycle()) + 1,
                  [&h, next, ensembles] { return h.records().size() >= size_t(ensembles) || h.cycle() >= next; });
-    Poll p{h.read_acq_free(), bursts.size()};
+    Poll p{h.read_acq_free(), 0, bursts.size()};
+    p.ring_drops = h.read(kCntDropRing, false);
     int counted = h.model().free_slots();
     if (int(p.value.free) < counted) {
       h.log().error("ACQ_FREE FREE %u after %zu starts, below the %d slots free by the model", p.value.free,
@@ -163,34 +166,38 @@ void top::test_main(Harness& h) {
   if (h.read(kStatus) & kStatusBusy) h.log().error("STATUS.BUSY set with every record written");
 
   // The first ring drop found every slot in use, since slots are taken in ring order and
-  // freed in the same order until a drop leaves one behind. The core sees its start
-  // within a poll interval, so one of the two reads after the start frame shows
-  // FREE_MIN = 0.
+  // freed in the same order until a drop leaves one behind. It falls between the
+  // CNT_DROP_RING reads of the last poll that saw no drop and the first that saw one,
+  // so FREE_MIN is 0 in the reads around it. The poll before is included for the cycles
+  // the drop may take to reach the counter.
   uint32_t first_drop = UINT32_MAX;
   for (uint32_t seq = 0; seq < uint32_t(acquisitions) && first_drop == UINT32_MAX; seq++) {
     if (h.model().fate(epoch, seq) == 'R') first_drop = seq;
   }
   size_t zero_reads = 0;
+  size_t counted = polls.size();
   uint32_t lowest = kSlots;
-  for (const Poll& p : polls) {
-    zero_reads += p.value.free == 0 ? 1 : 0;
-    lowest = std::min(lowest, p.value.min);
+  for (size_t i = 0; i < polls.size(); i++) {
+    zero_reads += polls[i].value.free == 0 ? 1 : 0;
+    lowest = std::min(lowest, polls[i].value.min);
+    if (counted == polls.size() && polls[i].ring_drops > drop_ring_before) counted = i;
   }
-  if (drop_ring > 0 && first_drop == UINT32_MAX) h.log().error("test: no ring drop in the model's fates");
-  if (first_drop != UINT32_MAX) {
-    size_t i = 0;
-    while (i < polls.size() && polls[i].starts <= first_drop) i++;
+  if (counted == polls.size()) {
+    h.log().error("test: no ring drop counted while ACQ_FREE was read");
+  } else {
     uint32_t min = kSlots;
-    for (size_t j = i; j < polls.size() && j < i + 2; j++) min = std::min(min, polls[j].value.min);
-    if (i >= polls.size() || min != 0) {
-      h.log().error("ACQ_FREE: FREE_MIN %u in the two reads after the start of acquisition %u, the first ring "
-                    "drop, expected 0",
-                    min, first_drop);
+    for (size_t j = counted > 0 ? counted - 1 : 0; j < polls.size() && j <= counted + 1; j++) {
+      min = std::min(min, polls[j].value.min);
+    }
+    if (min != 0) {
+      h.log().error("ACQ_FREE: FREE_MIN %u in the reads around the first ring drop (first counted by read %zu of "
+                    "%zu, after %zu starts), expected 0",
+                    min, counted, polls.size(), polls[counted].starts);
     }
   }
   h.notef("top_overload: %zu ACQ_FREE reads while the ring filled, %zu with FREE = 0, lowest FREE_MIN %u; "
-          "first ring drop at acquisition %d",
-          polls.size(), zero_reads, lowest, first_drop == UINT32_MAX ? -1 : int(first_drop));
+          "first ring drop at acquisition %d, first counted by read %zu",
+          polls.size(), zero_reads, lowest, first_drop == UINT32_MAX ? -1 : int(first_drop), counted);
 
   // Drained: every slot free, and FREE_MIN restarts from FREE at each read
   h.wait_ring_still();

@@ -115,7 +115,9 @@ void top::test_main(Harness& h) {
   h.quiesce(2000);
   h.set_enable(false);
   h.wait_ring_still();
-  expect_free(h, 64, 64, "with the ring empty");
+  top::Harness::AcqFree empty = h.read_acq_free();
+  if (empty.free != 64) h.log().error("ACQ_FREE: FREE %u with every ensemble ended, expected 64", empty.free);
+  expect_free(h, 64, 64, "read twice with the ring empty");
   const uint32_t epoch = h.model().epoch();
   uint32_t third = 2;
   while (h.model().fate(epoch, third - 2) != '-') third++;
