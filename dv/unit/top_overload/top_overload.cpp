@@ -216,8 +216,8 @@ void top::test_main(Harness& h) {
   h.queue(last, false, 0x82FF);
   h.acquire(kSlots + 1, 8, 8, wave, true, on_start);
 
-  // With the engine off nothing is freed, so FREE falls one slot at a time and FREE_MIN,
-  // which covers the cycles since the read before, equals it at every read
+  // With the engine off nothing is freed, so FREE never rises while the ring fills, and
+  // FREE_MIN, which covers the cycles since the read before, equals it at every read
   std::vector<uint32_t> falling;
   while (!h.frames().idle()) {
     top::Harness::AcqFree f = h.read_acq_free();
