@@ -328,9 +328,10 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
        mask, then a 20 kHz stream with no drop after its first ensemble, and 64 free
        slots once the queue has drained. ``ACQ_FREE`` is read throughout: ``FREE_MIN``
        is 0 around the first ring drop and ``FREE`` is 64 once drained. With the
-       engine off the drained ring then takes exactly 64 acquisitions, ``FREE`` falls
-       one slot at a time with ``FREE_MIN`` equal to it, and a read at the full ring
-       and the read after it return 0 in both fields.
+       engine off the drained ring then takes exactly 64 acquisitions, while ``FREE``
+       never rises, passes through at least 32 values and reads with ``FREE_MIN``
+       equal to it, and a read at the full ring and the read after it return 0 in
+       both fields.
    * - ``top_reconfig``
      - both
      - a streamed run in which every ensemble has other angles, ``K``, F-number,
@@ -419,10 +420,11 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
 The top-level harness checks every read of ``ACQ_FREE`` against the model. The
 block takes a slot a few cycles after the model sees the start frame, and frees an
 ensemble's slots before its record, which is where the model learns of it. So the
-model predicts ``FREE`` and ``FREE_MIN`` exactly only when the ring has been still,
-with no start frame, register write, record or reset in the last 1,000 core cycles.
-Other reads are checked against ``FREE_MIN <= FREE <= 64``, and ``FREE_MIN`` is
-left open until the next still read.
+model predicts the two fields only when the ring has been still, with no start
+frame, register write, record or reset in the last 1,000 core cycles. Such a read
+is exact unless an ensemble has all its acquisitions but no record yet, whose slots
+widen the range. Other reads are checked against ``FREE_MIN <= FREE <= 64``, and
+``FREE_MIN`` is left open until the next still read.
 
 The coverage run leaves out every full-size build except that of ``delay_gen`` to
 save time, and runs every test at the reduced size with all its seeds.
