@@ -321,6 +321,14 @@ ensemble has ended, and an acquisition that finds its slot still in use is dropp
 For example, with every slot full, acquisition 64 is dropped at slot 0 and
 acquisition 65 tries slot 1.
 
+A slot is taken by the start that finds it free, and it stays in use until the ring
+frees it again, even when its acquisition is then dropped in capture or hits a write
+error. The ring frees a slot when its ensemble ends, when it is discarded at an
+epoch end with no ensemble, and at a core reset. A start that finds its slot in use
+changes nothing. ``ACQ_FREE`` shows how many of the 64 slots are free and the lowest
+that number has been since software last read it, so ``FREE_MIN`` = 0 warns that a
+start may have been dropped for want of a slot.
+
 Descriptor
 ----------
 
@@ -517,8 +525,8 @@ register is ignored without error. Reserved bits read 0.
    * - 0x000
      - ``ID``
      - RO
-     - 0xCBF0_0300
-     - block identifier and version
+     - 0xCBF0_0310
+     - [31:16] block, [15:8] coefficient map, [7:0] release
    * - 0x004
      - ``PARAM``
      - RO
@@ -599,6 +607,12 @@ register is ignored without error. Reserved bits read 0.
      - RW
      - 0
      - [15:0] next record software will read
+   * - 0x058
+     - ``ACQ_FREE``
+     - RO
+     - 0x0000_4040
+     - [6:0] ``FREE``, slots of the acquisition ring free now; [14:8] ``FREE_MIN``,
+       lowest ``FREE`` since the last read of ``ACQ_FREE`` or the core reset
    * - 0x060
      - ``CNT_CAPTURED``
      - RO
@@ -724,7 +738,22 @@ same cycle. ``CNT_DROP_RING``, ``CNT_DROP_FIFO``, ``CNT_DISCARDED``,
 cycle later than the other counters, because their increments are registered
 before the add, so a read whose access phase is in the cycle after the event still
 returns the count before it. ``IRQ_STATUS.DROP`` and ``IRQ_STATUS.DISCARD`` can
-therefore lead their counters by one cycle. ``ACQ_LENGTH``, ``OFFSET``, ``MASK``, ``EQ_COEF`` and ``INTERP_COEF`` are
+therefore lead their counters by one cycle.
+
+``ACQ_FREE`` follows the ring two cycles late. Let ``N(t)`` be the number of free
+slots at the start of core cycle ``t``, so that a slot taken or freed in cycle ``t``
+counts first in ``N(t + 1)``. A read with its setup phase in cycle ``s`` (and so its
+access phase in ``s + 1``) returns ``FREE`` = ``N(s)``, and a take or free in cycle
+``e`` is therefore first seen by a read whose access phase is in cycle ``e + 2``. The
+same read returns as ``FREE_MIN`` the lowest ``N(u)`` for ``r <= u <= s``, where
+``r`` is the access phase of the last earlier read of ``ACQ_FREE``, or the first
+cycle after the core reset if there was none. Every read of ``ACQ_FREE`` completes
+without ``PSLVERR`` and restarts the minimum in this way, and writes to it do not.
+For example, a read set up right after the access phase of another returns
+``FREE_MIN`` = ``FREE``, unless a slot was freed in that access phase, in which case
+it returns the count before the free.
+
+``ACQ_LENGTH``, ``OFFSET``, ``MASK``, ``EQ_COEF`` and ``INTERP_COEF`` are
 shadowed: a write changes only the register and takes effect at the next
 ``CTRL.ARM``. The ring bases and sizes must be written only while ``CTRL.ENABLE`` is
 0 and capture is disarmed. In the reduced build ``OFFSET`` has 16 entries and
@@ -732,8 +761,10 @@ shadowed: a write changes only the register and takes effect at the next
 
 The reserved coefficient words read 0, ignore writes and give no ``PSLVERR``, so a
 table written for another coefficient map loads without any error and gives wrong
-images. ``ID`` [15:0] is the register map's version (0x0300 for six taps), and
-software must check it before it writes ``INTERP_COEF``.
+images. ``ID`` [31:16] is 0xCBF0 and names the block. ``ID`` [15:8] is the
+coefficient map (3 for six taps and 64 phases), and software must check it before it
+writes ``INTERP_COEF``. ``ID`` [7:0] is the release in two BCD digits (0x10 for
+release 1.0).
 
 Cycle accounting
 ~~~~~~~~~~~~~~~~

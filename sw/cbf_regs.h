@@ -32,6 +32,7 @@
 #define CBF_REG_CPL_SIZE 0x048u
 #define CBF_REG_CPL_HEAD 0x04Cu
 #define CBF_REG_CPL_TAIL 0x050u
+#define CBF_REG_ACQ_FREE 0x058u
 #define CBF_REG_CNT_CAPTURED 0x060u
 #define CBF_REG_CNT_DROP_RING 0x064u
 #define CBF_REG_CNT_DROP_FIFO 0x068u
@@ -56,8 +57,16 @@
 #define CBF_REG_INTERP_COEF(phase, tap) \
   (0x400u + 32u * (unsigned)(phase) + 4u * (unsigned)(tap))
 
-/* ID */
-#define CBF_ID_VALUE 0xCBF00300u
+/* ID; software checks the coefficient map before it writes INTERP_COEF */
+#define CBF_ID_VALUE 0xCBF00310u
+#define CBF_ID_RELEASE_SHIFT 0
+#define CBF_ID_RELEASE_MASK 0x000000FFu
+#define CBF_ID_COEF_MAP_SHIFT 8
+#define CBF_ID_COEF_MAP_MASK 0x0000FF00u
+#define CBF_ID_BLOCK_SHIFT 16
+#define CBF_ID_BLOCK_MASK 0xFFFF0000u
+#define CBF_ID_BLOCK 0xCBF0u
+#define CBF_ID_COEF_MAP 3u
 
 /* PARAM */
 #define CBF_PARAM_CHANNELS_SHIFT 0
@@ -112,6 +121,13 @@
 /* DESC_SIZE, DESC_HEAD, DESC_TAIL, CPL_SIZE, CPL_HEAD, CPL_TAIL */
 #define CBF_RING_INDEX_SHIFT 0
 #define CBF_RING_INDEX_MASK 0x0000FFFFu
+
+/* ACQ_FREE; a read restarts FREE_MIN */
+#define CBF_ACQ_FREE_SHIFT 0
+#define CBF_ACQ_FREE_MASK 0x0000007Fu
+#define CBF_ACQ_FREE_MIN_SHIFT 8
+#define CBF_ACQ_FREE_MIN_MASK 0x00007F00u
+#define CBF_ACQ_FREE_RESET 0x00004040u
 
 /* OFFSET, two's complement */
 #define CBF_OFFSET_SHIFT 0
