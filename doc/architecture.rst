@@ -25,13 +25,13 @@ Units
        core; slot allocation and four-row write bursts
    * - acquisition ring
      - ``cbf_acq_ring``
-     - ownership and status of the 64 slots
+     - ownership and status of the 64 slots, and the count of free slots
    * - descriptor engine
      - ``cbf_desc*``
      - descriptor fetch, checks, the two configuration banks, completion records
    * - registers
      - ``cbf_regs``
-     - APB4 register file, shadows, counters, interrupt
+     - APB4 register file, shadows, counters, interrupt, the ring's low-water mark
    * - memory ports
      - ``cbf_axi_*``
      - the RF port and the image port, with an ensemble tag on every burst
@@ -572,6 +572,13 @@ its ``T``. The scheduler then discards the epoch's leftover ready slots (counted
 ``CNT_DISCARDED``) and moves the ring's cursor to sequence 0 of the next epoch,
 ``T`` slots on. An ``ENS_EPOCH`` ticket gets no ``done`` and no record. After core
 reset the block is in epoch 0, disarmed, and the first arming ends it with ``T`` = 0.
+
+The ring counts its free slots in a register that moves with the events rather than
+by counting the flags. It steps down by one for a granted start, up by one for a
+freed slot and up by the number of slots an epoch-end discard frees, and all three can
+meet in one cycle. The count goes to the register file, which keeps the low-water
+mark of ``ACQ_FREE`` beside it. A read samples both in its setup phase, like every
+other status register, so the value it returns in the access phase is one cycle old.
 
 The scheduler takes a ticket only when it can start it. For ``ENS_RUN`` it waits
 until every acquisition of the ensemble is ready or known dropped, claims the

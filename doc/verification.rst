@@ -243,7 +243,8 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
    * - ``acq_ring``
      - both
      - slot ownership and status against a reference ring under random capture and
-       scheduler traffic
+       scheduler traffic, the free count in every cycle, and a core reset with slots
+       in use followed by directed takes, frees and a discard, alone and together
    * - ``capture``
      - both
      - frame-domain capture against the model: framing, offset, mask, equalizer,
@@ -286,8 +287,9 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
    * - ``regs``
      - both
      - directed and random APB traffic, events and resets against a register model,
-       the reserved coefficient words, and the performance counters summing to
-       ``PERF_CYCLES`` when stopped
+       the reserved coefficient words, the performance counters summing to
+       ``PERF_CYCLES`` when stopped, and ``ACQ_FREE`` against a free count that moves
+       every cycle, with reads back to back and core resets
    * - ``sched``
      - both
      - the scheduler and acquisition ring with the testbench as descriptor engine,

@@ -6,7 +6,8 @@
 // slot is owned by exactly one of free, capture, ready and scheduler, and a complete,
 // claim or free of a slot in any other state is refused and flagged on o_refused. An
 // epoch-end discard frees in one cycle every ready slot of its epoch, once no slot of
-// that epoch is still being captured.
+// that epoch is still being captured. The number of free slots is kept by a counter
+// that moves with the grants, releases and discards, never by counting the flags.
 module cbf_acq_ring
   import cbf_pkg::*;
 #(
@@ -96,6 +97,7 @@ module cbf_acq_ring
   logic look_valid_r;
   seq_t look_seq_r;
   count_t free_count_r;
+  count_t free_count_nxt;
   logic discard_done_r;
   count_t discard_count_r;
   logic refused_r;
@@ -157,6 +159,10 @@ module cbf_acq_ring
       discard_count = discard_count + count_t'(do_discard[i]);
     end
   end
+
+  // Free count; a grant, a release and a discard can meet in one cycle
+  assign free_count_nxt = free_count_r - count_t'(alloc_take) + count_t'(|do_release)
+      + discard_count;
 
   // Lookup from the cursor
   seq_t   look_offset;
@@ -229,7 +235,7 @@ module cbf_acq_ring
         look_seq_r <= i_look_seq;
       end
 
-      free_count_r   <= free_count_r - count_t'(alloc_take) + count_t'(|do_release) + discard_count;
+      free_count_r   <= free_count_nxt;
       discard_done_r <= discard_take;
       if (discard_take) begin
         discard_count_r <= discard_count;
@@ -260,7 +266,38 @@ module cbf_acq_ring
   // Assertions
 
   // Free slots counted
-  assert property (@(posedge i_clk) !i_rst_n || free_count_r == count_t'($countones(free_r)));
+  a_free_count_flags :
+  assert property (@(posedge i_clk) !i_rst_n || free_count_r == count_t'($countones(free_r)))
+  else $error("free count differs from the free flags");
+
+  a_free_count_range :
+  assert property (@(posedge i_clk) !i_rst_n || free_count_r <= count_t'(SLOTS))
+  else $error("free count above the slot count");
+
+  // Only a release or a discard raises the count, only a grant lowers it
+  a_free_count_up :
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) || free_count_r <= $past(
+      free_count_r
+  ) || $past(
+      i_free_valid || discard_take
+  ))
+  else $error("free count rose without a release or a discard");
+
+  a_free_count_down :
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) || free_count_r >= $past(
+      free_count_r
+  ) || $past(
+      o_alloc_grant
+  ))
+  else $error("free count fell without a grant");
+
+  a_free_count_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n || $past(i_rst_n) || free_count_r == count_t'(SLOTS))
+  else $error("free count not full after reset");
 
   // Allocation only into the free slot next in ring order
   assert property (@(posedge i_clk) !i_rst_n || !o_alloc_grant || free_r[o_alloc_slot]);

@@ -8,13 +8,15 @@
 // proceeds with the epoch-start pulse, at once or, while the engine holds both
 // coefficient sets, once one of them is free. The epoch number steps with that pulse,
 // the engine copies the shadow coefficients on it, and capture takes its settings again
-// if the arming had to wait.
+// if the arming had to wait. The low-water mark of the ring's free count restarts from
+// the count in the access phase of each read of ACQ_FREE.
 module cbf_regs
   import cbf_pkg::*;
 #(
     parameter int COUNT_W = 16,
     localparam int RING_W = 16,
     localparam int HALT_CAUSE_W = 3,
+    localparam int FREE_W = $clog2(NUM_SLOTS + 1),
     localparam int MASK_WORDS = (NUM_CHANNELS + APB_DATA_W - 1) / APB_DATA_W
 ) (
     input  logic                           i_clk,
@@ -68,6 +70,8 @@ module cbf_regs
     // Discard report of the acquisition ring
     input  logic                           i_discard_done,
     input  logic        [     COUNT_W-1:0] i_discard_count,
+    // Free slots of the acquisition ring
+    input  logic        [      FREE_W-1:0] i_acq_free,
     // Frame counts from capture
     input  logic                           i_count_valid,
     input  logic        [     COUNT_W-1:0] i_count_ignored,
@@ -116,12 +120,16 @@ module cbf_regs
   localparam int BASE_HIGH_W = AXI_ADDR_W - APB_DATA_W;
 
   // Reset and constant values
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'hCBF0_0300;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'hCBF0_0310;
   localparam logic [LEN_W-1:0] ACQ_LENGTH_RESET = LEN_W'(2560);
   localparam coef_t EQ_CENTER_RESET = coef_t'(1 << COEF_FRAC);
   localparam logic [APB_DATA_W-1:0] PARAM_VALUE = {
     8'(MAX_ANGLES), 8'(NUM_SLOTS), 8'(NUM_DEPTHS), 8'(NUM_CHANNELS)
   };
+
+  // ACQ_FREE fields
+  localparam int ACQ_FREE_LSB = 0;
+  localparam int ACQ_FREE_MIN_LSB = 8;
 
   // Counters, in address order
   localparam int NUM_COUNTERS = 18;
@@ -180,6 +188,7 @@ module cbf_regs
   localparam word_t WORD_CPL_SIZE = word_t'('h048 >> 2);
   localparam word_t WORD_CPL_HEAD = word_t'('h04C >> 2);
   localparam word_t WORD_CPL_TAIL = word_t'('h050 >> 2);
+  localparam word_t WORD_ACQ_FREE = word_t'('h058 >> 2);
   localparam word_t WORD_CNT_FIRST = word_t'('h060 >> 2);
   localparam word_t WORD_CNT_LAST = WORD_CNT_FIRST + word_t'(NUM_EVENT_COUNTERS - 1);
   localparam word_t WORD_PERF_FIRST = word_t'('h090 >> 2);
@@ -231,6 +240,7 @@ module cbf_regs
   initial begin
     if (EPOCH_W < STATUS_EPOCH_W) $error("EPOCH_W must be at least 8");
     if (COUNT_W > COUNTER_W) $error("COUNT_W must not exceed 32");
+    if (FREE_W > ACQ_FREE_MIN_LSB) $error("the free count must fit below FREE_MIN");
   end
 
   // APB pipeline
@@ -281,6 +291,13 @@ module cbf_regs
   coef_t       [             EQ_READ_WORDS-1:0]                  eq_words;
   coef_table_t                                                   interp_r;
   coef_t       [          INTERP_READ_SETS-1:0][PHASE_WORDS-1:0] interp_words;
+
+  // Ring occupancy
+  logic                                                          free_read_r;
+  logic                                                          free_restart;
+  logic        [                    FREE_W-1:0]                  free_low;
+  logic        [                    FREE_W-1:0]                  free_min_r;
+  logic        [                    FREE_W-1:0]                  free_min_nxt;
 
   // Epoch
   logic                                                          arm_take;
@@ -424,6 +441,10 @@ module cbf_regs
         read_data   = APB_DATA_W'(cpl_tail_r);
         read_select = SEL_CPL_TAIL;
       end
+      WORD_ACQ_FREE: begin
+        read_data[ACQ_FREE_LSB+:FREE_W] = i_acq_free;
+        read_data[ACQ_FREE_MIN_LSB+:FREE_W] = free_low;
+      end
       [WORD_CNT_FIRST : WORD_CNT_LAST], [WORD_PERF_FIRST : WORD_PERF_LAST]: begin
         read_data = counter_r[counter_index];
       end
@@ -524,6 +545,22 @@ module cbf_regs
   end
 
   assign o_irq = irq_r;
+
+  // Ring occupancy low-water mark. A read covers the counts up to its setup cycle,
+  // and the next one starts with the count of this read's access phase.
+  assign free_low = (i_acq_free < free_min_r) ? i_acq_free : free_min_r;
+  assign free_restart = free_read_r && access;
+  assign free_min_nxt = free_restart ? i_acq_free : free_low;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_read_r <= 1'b0;
+      free_min_r  <= FREE_W'(NUM_SLOTS);
+    end else begin
+      free_read_r <= setup && !i_pwrite && setup_word == WORD_ACQ_FREE;
+      free_min_r  <= free_min_nxt;
+    end
+  end
 
   // Ring registers
   always_ff @(posedge i_clk) begin
@@ -764,6 +801,34 @@ module cbf_regs
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r))
   else $error("interrupt level differs from the enabled status");
+
+  // Ring occupancy
+  a_free_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acq_free <= FREE_W'(NUM_SLOTS))
+  else $error("ring free count above the slot count");
+
+  a_free_min_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_min_r <= FREE_W'(NUM_SLOTS))
+  else $error("FREE_MIN above the slot count");
+
+  a_free_min_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_read_r && access |->
+    o_prdata[ACQ_FREE_MIN_LSB+:FREE_W] <= o_prdata[ACQ_FREE_LSB+:FREE_W])
+  else $error("FREE_MIN read above FREE");
+
+  a_free_min_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_restart |=> free_min_r == $past(
+      i_acq_free
+  ))
+  else $error("FREE_MIN not restarted by a read");
+
+  a_free_min_falls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !free_restart |=> free_min_r <= $past(
+      free_min_r
+  ) && free_min_r <= $past(
+      i_acq_free
+  ))
+  else $error("FREE_MIN rose without a read");
 
   // Cycle accounting: one busy or idle cause with every counted cycle, none without
   a_perf_one_cause :

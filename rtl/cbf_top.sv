@@ -200,6 +200,7 @@ module cbf_top
   logic                                      ring_discard_ready;
   logic                                      ring_discard_done;
   logic    [RING_COUNT_W-1:0]                ring_discard_count;
+  logic    [RING_COUNT_W-1:0]                ring_free_count;
   logic                                      ring_refused;
 
   // Descriptor engine and image port
@@ -332,6 +333,7 @@ module cbf_top
       .i_perf_idle      (perf_idle),
       .i_discard_done   (ring_discard_done),
       .i_discard_count  (COUNT_W'(ring_discard_count)),
+      .i_acq_free       (ring_free_count),
       .i_count_valid    (count_valid),
       .i_count_ignored  (count_ignored),
       .i_count_sat      (count_sat),
@@ -532,10 +534,7 @@ module cbf_top
       .o_discard_ready  (ring_discard_ready),
       .o_discard_done   (ring_discard_done),
       .o_discard_count  (ring_discard_count),
-      // Free slot count is for debug only
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_free_count     (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_free_count     (ring_free_count),
       .o_refused        (ring_refused)
   );
 

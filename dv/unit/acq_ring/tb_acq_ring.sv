@@ -200,6 +200,9 @@ module tb_acq_ring;
   int out_of_order_frees;
   int lookups_unseen;
   int lookups_filling;
+  int take_and_free;
+  int take_and_discard;
+  int ring_empty_cycles;
 
   task automatic fail(input string message);
     errors++;
@@ -504,8 +507,12 @@ module tb_acq_ring;
     end
     if (free_valid) begin
       int slot = int'(free_slot);
-      if (ref_owner[slot] == OWNER_SCHED) next_owner[slot] = OWNER_FREE;
-      else refuse = 1'b1;
+      if (ref_owner[slot] == OWNER_SCHED) begin
+        next_owner[slot] = OWNER_FREE;
+        if (grant) take_and_free++;
+      end else begin
+        refuse = 1'b1;
+      end
     end
     victims = 0;
     if (discard_take) begin
@@ -518,6 +525,7 @@ module tb_acq_ring;
       end
       discards++;
       discarded += victims;
+      if (grant && victims > 0) take_and_discard++;
       progress = 1'b1;
     end
     if (claim_valid) begin
@@ -526,6 +534,7 @@ module tb_acq_ring;
       else refuse = 1'b1;
     end
     if (refuse) refusals++;
+    if (ref_free_count() == 0) ring_empty_cycles++;
     if (free_valid || move_valid || claim_valid) progress = 1'b1;
     for (int i = 0; i < SLOTS; i++) ref_owner[i] = next_owner[i];
     exp_refused = refuse;
@@ -561,6 +570,97 @@ module tb_acq_ring;
     cap_epoch++;
     cap_seq = 0;
     cap_planned = epoch_min + rand_below(epoch_span);
+  endtask
+
+  // Directed steps after a core reset: every input idle unless set, then one clock
+  task automatic quiet_inputs();
+    alloc_valid = 1'b0;
+    complete_valid = 1'b0;
+    move_valid = 1'b0;
+    look_valid = 1'b0;
+    claim_valid = 1'b0;
+    free_valid = 1'b0;
+    discard_valid = 1'b0;
+  endtask
+
+  task automatic step_expect(input int want, input string what);
+    @(negedge clk);
+    now++;
+    if (int'(free_count) != want) begin
+      fail($sformatf("%s: %0d slots free, expected %0d", what, free_count, want));
+    end
+    if ($countones(u_dut.free_r) != want) fail($sformatf("%s: free flags differ", what));
+    quiet_inputs();
+  endtask
+
+  task automatic take(input int epoch, input int seq, input int slot);
+    alloc_valid = 1'b1;
+    alloc_epoch = EPOCH_W'(epoch);
+    alloc_seq   = SEQ_W'(seq);
+    #1;
+    if (alloc_grant !== 1'b1 || int'(alloc_slot) != slot) begin
+      fail($sformatf("start %0d of epoch %0d not granted slot %0d", seq, epoch, slot));
+    end
+  endtask
+
+  task automatic complete(input int slot);
+    complete_valid  = 1'b1;
+    complete_slot   = index_t'(slot);
+    complete_length = len_t'(16);
+    complete_status = 2'd0;
+  endtask
+
+  // A core reset with slots in use frees them all at once, and the count then
+  // follows takes, frees and a discard, alone and together, cycle by cycle
+  task automatic reset_with_slots_in_use();
+    int in_use;
+    run_cycles(3000);
+    sched_stalled = 1'b1;
+    run_cycles(300);
+    in_use = SLOTS - int'(free_count);
+    if (in_use == 0) fail("no slot in use before the core reset");
+    @(negedge clk);
+    quiet_inputs();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    if (int'(free_count) != SLOTS) fail("free count not full in reset");
+    rst_n = 1'b1;
+    step_expect(SLOTS, "first cycle after the reset");
+    step_expect(SLOTS, "idle after the reset");
+
+    take(0, 0, 0);
+    step_expect(SLOTS - 1, "one take");
+    take(0, 1, 1);
+    complete(0);
+    step_expect(SLOTS - 2, "a take and a completion");
+    claim_valid = 1'b1;
+    claim_slot  = index_t'(0);
+    complete(1);
+    step_expect(SLOTS - 2, "a claim and a completion");
+    take(0, 2, 2);
+    free_valid = 1'b1;
+    free_slot  = index_t'(0);
+    step_expect(SLOTS - 2, "a take and a free in one cycle");
+    complete(2);
+    step_expect(SLOTS - 2, "a completion");
+    take(1, 0, 3);
+    discard_valid = 1'b1;
+    discard_epoch = EPOCH_W'(0);
+    #1;
+    if (discard_ready !== 1'b1) fail("discard of epoch 0 not ready");
+    step_expect(SLOTS - 1, "a take and a discard of two slots in one cycle");
+    if (discard_done !== 1'b1 || int'(discard_count) != 2)
+      fail("discard of two slots not reported");
+    complete(3);
+    step_expect(SLOTS - 1, "a completion");
+    claim_valid = 1'b1;
+    claim_slot  = index_t'(3);
+    step_expect(SLOTS - 1, "a claim");
+    free_valid = 1'b1;
+    free_slot  = index_t'(3);
+    step_expect(SLOTS, "the last free");
+    $display("core reset with %0d slots in use, then directed takes, frees and a discard", in_use);
   endtask
 
   int seed;
@@ -607,6 +707,9 @@ module tb_acq_ring;
     out_of_order_frees = 0;
     lookups_unseen = 0;
     lookups_filling = 0;
+    take_and_free = 0;
+    take_and_discard = 0;
+    ring_empty_cycles = 0;
     ens_angles = 0;
     ens_angle = 0;
     ens_epoch_end = 1'b0;
@@ -686,10 +789,18 @@ module tb_acq_ring;
     $display(
         "%0d lookups before the start, %0d while filling, %0d refusals, %0d frees out of order",
         lookups_unseen, lookups_filling, refusals, out_of_order_frees);
+    $display(
+        "%0d cycles with a take and a free, %0d with a take and a discard, %0d with no slot free",
+        take_and_free, take_and_discard, ring_empty_cycles);
     if (angles_dropped == 0 || epoch_ends == 0 || discarded == 0 || discard_waits == 0 || refusals == 0
-        || out_of_order_frees == 0 || lookups_unseen == 0 || lookups_filling == 0) begin
+        || out_of_order_frees == 0 || lookups_unseen == 0 || lookups_filling == 0
+        || take_and_free == 0 || ring_empty_cycles == 0) begin
       fail("a case was not exercised");
     end
+
+    // Traffic again, then a core reset in the middle of it
+    p_bad = 0;
+    reset_with_slots_in_use();
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

@@ -38,6 +38,7 @@ constexpr int kWideCounters[] = {kCntDropRing, kCntDropFifo, kCntDiscarded,
 constexpr uint32_t kCountMask = 0xFFFFu;
 constexpr int kNumCoefs = CBF_INTERP_SETS * CBF_INTERP_TAPS;
 constexpr uint32_t kAcqLengthReset = 2560;
+constexpr uint32_t kSlots = CBF_NUM_SLOTS;
 
 // Header against the block model
 static_assert(CBF_REG_ID == cbf::reg::kId, "ID");
@@ -155,6 +156,13 @@ enum Cover {
   kCovDiscardIdle,
   kCovDiscardEmpty,
   kCovCountIdle,
+  kCovFreeRead,
+  kCovFreeMinBelow,
+  kCovFreeMinZero,
+  kCovFreeFull,
+  kCovFreeAccessLow,
+  kCovFreeWrite,
+  kCovFreeResetLow,
   kCount
 };
 
@@ -192,6 +200,13 @@ const char* const kCoverName[kCount] = {
     "discard counts with the done strobe low",
     "discards of no slot",
     "frame counts with the valid strobe low",
+    "ACQ_FREE reads",
+    "ACQ_FREE reads with FREE_MIN below FREE",
+    "ACQ_FREE reads with FREE_MIN 0",
+    "ACQ_FREE reads with every slot free",
+    "FREE_MIN from the access phase of the read before",
+    "writes to ACQ_FREE",
+    "core resets with FREE_MIN below the slot count",
 };
 
 struct Pending {
@@ -217,6 +232,7 @@ struct Cycle {
   uint32_t inc[kNumCounters];
   uint32_t epoch;
   bool epoch_start;
+  uint32_t acq_free;
   uint32_t ring[10];
   uint32_t acq_length;
   bool arm_hold, arm_dropped;
@@ -256,6 +272,10 @@ struct Checker {
   bool block_epoch_valid = true;
   bool arm = false, disarm = false, resume = false, epoch_start = false;
   bool next_arm = false, next_disarm = false, next_resume = false;
+  // The ring's free count in every cycle since the access phase of the last read of
+  // ACQ_FREE, or since the first cycle after reset
+  std::vector<uint32_t> free_since;
+  bool free_since_read = false;
 
   // Interface state
   bool ready = false;  // the last clock edge was out of reset
@@ -300,6 +320,8 @@ struct Checker {
     ready = false;
     pending = Pending{};
     block_ctrl_due = false;
+    free_since.clear();
+    free_since_read = false;
   }
 
   static bool is_wide(int k) {
@@ -397,6 +419,7 @@ struct Checker {
       case CBF_REG_IRQ_STATUS:
       case CBF_REG_DESC_HEAD:
       case CBF_REG_CPL_HEAD:
+      case CBF_REG_ACQ_FREE:
         return true;
       default:
         return plain(a) || counter_index(a) >= 0;
@@ -467,6 +490,10 @@ struct Checker {
         return c.cpl_head;
       case CBF_REG_CPL_TAIL:
         return cpl_tail;
+      case CBF_REG_ACQ_FREE: {
+        uint32_t low = *std::min_element(free_since.begin(), free_since.end());
+        return CBF_FIELD_PUT(c.acq_free, CBF_ACQ_FREE) | CBF_FIELD_PUT(low, CBF_ACQ_FREE_MIN);
+      }
       default:
         return 0;
     }
@@ -608,6 +635,19 @@ struct Checker {
     if (!ready) cover[kCovFirstCycleAfterReset]++;
     int k = counter_index(a);
     if (!c.pwrite && k >= 0 && increment(k, c) != 0) cover[kCovIncrementRead]++;
+    if (!c.pwrite && a == CBF_REG_ACQ_FREE) {
+      uint32_t shown = CBF_FIELD_GET(pending.data, CBF_ACQ_FREE);
+      uint32_t low = CBF_FIELD_GET(pending.data, CBF_ACQ_FREE_MIN);
+      if (low < shown) cover[kCovFreeMinBelow]++;
+      if (low == 0) cover[kCovFreeMinZero]++;
+      if (shown == kSlots) cover[kCovFreeFull]++;
+      // The count of the last read's access phase alone is the lowest
+      if (free_since_read && free_since.size() >= 2 && free_since[0] == low &&
+          *std::min_element(free_since.begin() + 1, free_since.end()) > low) {
+        cover[kCovFreeAccessLow]++;
+      }
+    }
+    if (c.pwrite && a == CBF_REG_ACQ_FREE) cover[kCovFreeWrite]++;
 
     // Block model: decode of every address, values of the plain registers, epoch number
     cbf::RegisterRead b = block->apb_read(c.paddr);
@@ -645,6 +685,12 @@ struct Checker {
       int k = counter_index(pending.addr);
       if (k == kPerfCycles || is_cause(k)) split_read(k, c.prdata, pending.cycle);
       if (interp_reserved(pending.addr)) cover[kCovReservedRead]++;
+      // A read of ACQ_FREE restarts the low-water mark from this cycle
+      if (pending.addr == CBF_REG_ACQ_FREE && !pending.slverr) {
+        free_since.clear();
+        free_since_read = true;
+        cover[kCovFreeRead]++;
+      }
     }
   }
 
@@ -657,6 +703,10 @@ struct Checker {
       // The first reset cycle still shows the state from before the reset
       if (!ready) check_outputs(c, offset_out, mask_out, eq_out, interp_out);
       if (ready && last_psel) cover[kCovResetInTransfer]++;
+      if (ready && !free_since.empty() &&
+          *std::min_element(free_since.begin(), free_since.end()) < kSlots) {
+        cover[kCovFreeResetLow]++;
+      }
       if (ready) block->core_reset();
       reset_state();
       last_access = false;
@@ -672,6 +722,8 @@ struct Checker {
     bool is_access = c.psel && c.penable && c.pready;
     if (c.psel && c.penable && !c.pready) error("wait state in an access phase");
     if (is_access) access(c);
+    if (c.acq_free > kSlots) error("ring stand-in drove %u free slots", c.acq_free);
+    free_since.push_back(c.acq_free);
 
     // The capture stand-in finished or dropped an arming: tell the block model
     if (last_arming && !c.arming) {
@@ -876,7 +928,7 @@ void regs_cycle(int rst_n, int psel, int penable, int pwrite, int paddr, int pwd
                 const svOpenArrayHandle offset_out, const svOpenArrayHandle mask_out,
                 const svOpenArrayHandle eq_out, const svOpenArrayHandle interp_out, int arm_hold,
                 int arm_dropped, int discard_done, int discard_count, int count_valid,
-                int count_ignored, int count_sat) {
+                int count_ignored, int count_sat, int acq_free) {
   Cycle c{};
   c.rst_n = rst_n != 0;
   c.psel = psel != 0;
@@ -922,6 +974,7 @@ void regs_cycle(int rst_n, int psel, int penable, int pwrite, int paddr, int pwd
   }
   c.epoch = uint32_t(epoch);
   c.epoch_start = epoch_start != 0;
+  c.acq_free = uint32_t(acq_free);
   for (int k = 0; k < 10; k++) c.ring[k] = uint32_t(*static_cast<int*>(svGetArrElemPtr1(ring, k)));
   c.acq_length = uint32_t(acq_length);
   c.arm_hold = arm_hold != 0;

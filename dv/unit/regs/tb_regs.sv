@@ -14,6 +14,7 @@ module tb_regs;
   localparam int CLOCK_HALF = 1042;
   localparam int WRAP_CYCLES = 65600;
   localparam int TIMEOUT_CYCLES = 400000;
+  localparam int FREE_W = $clog2(NUM_SLOTS + 1);
 
   // Counters fed by a one-bit pulse; the others take a count
   localparam logic [NUM_COUNTERS-1:0] PULSE_COUNTER = 18'b11_1111_1111_0000_1001;
@@ -68,7 +69,8 @@ module tb_regs;
     input int discard_count,
     input int count_valid,
     input int count_ignored,
-    input int count_sat
+    input int count_sat,
+    input int acq_free
   );
   import "DPI-C" function int regs_errors();
   import "DPI-C" function int regs_finish();
@@ -115,6 +117,7 @@ module tb_regs;
   logic                                     count_valid;
   logic    [     COUNT_W-1:0]               count_ignored;
   logic    [     COUNT_W-1:0]               count_sat;
+  logic    [      FREE_W-1:0]               acq_free;
   addr_t                                    acq_base;
   addr_t                                    desc_base;
   logic    [      RING_W-1:0]               desc_size;
@@ -182,6 +185,7 @@ module tb_regs;
       .i_count_valid    (count_valid),
       .i_count_ignored  (count_ignored),
       .i_count_sat      (count_sat),
+      .i_acq_free       (acq_free),
       .o_acq_base       (acq_base),
       .o_desc_base      (desc_base),
       .o_desc_size      (desc_size),
@@ -209,6 +213,8 @@ module tb_regs;
   bit    events_on;
   bit    wrap_mode;
   bit    empty_discards;
+  int    free_percent;
+  int    take_percent;
 
   // Driver state
   typedef enum {
@@ -222,6 +228,7 @@ module tb_regs;
   int     gap_left;
   int     reset_left;
   int     cause;
+  int     free_next;
 
   // Nonzero amounts: small, moderate, any, and the largest
   function automatic logic [COUNT_W-1:0] amount_of(int pick);
@@ -278,6 +285,16 @@ module tb_regs;
     end
     if ($urandom_range(99) < 5) desc_head <= RING_W'($urandom);
     if ($urandom_range(99) < 5) cpl_head <= RING_W'($urandom);
+
+    // Ring stand-in: its free count is a register reset with the block, and it moves
+    // by a take, a free, both, or a discard of several slots
+    free_next = int'(acq_free);
+    if (events_on && $urandom_range(99) < free_percent) begin
+      if ($urandom_range(99) < take_percent && free_next > 0) free_next--;
+      if ($urandom_range(99) >= take_percent && free_next < NUM_SLOTS) free_next++;
+      if ($urandom_range(29) == 0) free_next += $urandom_range(NUM_SLOTS - free_next);
+    end
+    acq_free <= rst_n ? FREE_W'(free_next) : FREE_W'(NUM_SLOTS);
 
     // Reset
     if (reset_request > 0) begin
@@ -455,7 +472,8 @@ module tb_regs;
                int'(irq_set), int'(desc_head), int'(cpl_head), inc_int, int'(epoch),
                int'(epoch_start), ring_int, int'(acq_length), offset_int, mask_int, eq_int,
                coef_int, int'(arm_hold), int'(arm_dropped), int'(discard_done),
-               int'(discard_count), int'(count_valid), int'(count_ignored), int'(count_sat));
+               int'(discard_count), int'(count_valid), int'(count_ignored), int'(count_sat),
+               int'(acq_free));
     if (regs_errors() != 0) $fatal(1, "tb_regs: FAIL");
   end
   /* verilator lint_on BLKSEQ */
@@ -508,7 +526,7 @@ module tb_regs;
     ))
       0: return 'h01C;
       1: return 'h03C;
-      2: return 'h054 + 4 * $urandom_range(2);
+      2: return 'h054 + 8 * $urandom_range(1);
       3: return 'h088 + 4 * $urandom_range(1);
       4: return 'h0B0 + 4 * $urandom_range(19);
       5: return (NC < 128) ? 'h100 + 4 * $urandom_range(NC, 127) : 'h30C;
@@ -539,7 +557,8 @@ module tb_regs;
         'h044,
         'h048,
         'h04C,
-        'h050
+        'h050,
+        'h058
     };
     if ($urandom_range(2) == 0) begin
       return ($urandom_range(1) == 0) ? 'h060 + 4 * $urandom_range(9) :
@@ -598,6 +617,8 @@ module tb_regs;
     events_on = 1'b1;
     wrap_mode = 1'b0;
     empty_discards = 1'b0;
+    free_percent = 30;
+    take_percent = 50;
     stage = STAGE_NONE;
     gap_left = 0;
     reset_left = 0;
@@ -615,6 +636,7 @@ module tb_regs;
     count_valid = 1'b0;
     count_ignored = '0;
     count_sat = '0;
+    acq_free = FREE_W'(NUM_SLOTS);
     halted  = 1'b0;
     halt_cause = '0;
     busy    = 1'b0;
@@ -664,6 +686,7 @@ module tb_regs;
     wr('h00C, $urandom);
     wr('h034, $urandom);
     wr('h04C, $urandom);
+    wr('h058, $urandom);
     for (int i = 0; i < 40; i++) begin
       if ($urandom_range(1) == 0) rd(hole_addr(), $urandom_range(2));
       else wr(hole_addr(), $urandom, $urandom_range(15), $urandom_range(2));
@@ -696,6 +719,33 @@ module tb_regs;
     wr('h014, 'h00);
     drain();
     empty_discards = 1'b0;
+
+    // ACQ_FREE while the ring takes and frees slots: reads back to back and apart,
+    // writes ignored, the ring running empty and then filling up, and core resets
+    // with the low-water mark below the slot count
+    events_on = 1'b1;
+    event_percent = 20;
+    for (int phase = 0; phase < 6; phase++) begin
+      free_percent = (phase % 3 == 2) ? 100 : 50;
+      take_percent = (phase % 2 == 0) ? 75 : 25;
+      for (int i = 0; i < 300; i++) begin
+        rd('h058, ($urandom_range(2) == 0) ? 0 : $urandom_range(8));
+        if ($urandom_range(3) == 0) rd('h058);
+        if ($urandom_range(9) == 0) wr('h058, $urandom, $urandom_range(15), $urandom_range(2));
+        if ($urandom_range(9) == 0) rd(random_addr(), $urandom_range(2));
+        if (queue.size() > 16) @(posedge clk);
+      end
+      drain();
+      if (phase % 2 == 0) begin
+        repeat ($urandom_range(20, 200)) @(posedge clk);
+        reset_now($urandom_range(4, 9));
+        rd('h058);
+        rd('h058);
+        drain();
+      end
+    end
+    free_percent = 30;
+    take_percent = 50;
 
     // Counters read in the cycle of an increment
     for (int i = 0; i < 64; i++) begin
