@@ -282,7 +282,10 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - every slice and depth against the model's delay, filter and apodization
    * - ``out``
      - both
-     - pixels, image writes, credits, aborts and throughput under write backpressure
+     - pixels, image writes, credits, aborts and throughput under write backpressure,
+       and core resets at a random cycle, with an AW request or a W beat waiting and
+       as a band arrives, each followed by both cut tags written again with no stale
+       burst, beat, credit or abort mark
    * - ``regs``
      - both
      - directed and random APB traffic, events and resets against a register model,

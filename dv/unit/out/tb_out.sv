@@ -1,4 +1,4 @@
-// Output stage test: pixels, image writes, credits, aborts and throughput
+// Output stage test: pixels, image writes, credits, aborts, core resets and throughput
 
 module tb_out;
   import cbf_pkg::*;
@@ -126,6 +126,7 @@ module tb_out;
     int          credited;
     logic        issue_over;
     logic        released;
+    logic        cut;          // still running when the core reset came
   } ensemble_t;
 
   ensemble_t ens[$];
@@ -155,6 +156,7 @@ module tb_out;
     e.credited = 0;
     e.issue_over = 1'b0;
     e.released = 1'b0;
+    e.cut = 1'b0;
     ens.push_back(e);
   endfunction
 
@@ -232,9 +234,10 @@ module tb_out;
 
   // A tag is reused only after its release
   function automatic logic tag_free(input int e);
-    int previous = e - NUM_TAGS;
-    if (previous < 0) return 1'b1;
-    return ens[previous].released;
+    for (int i = 0; i < e; i++) begin
+      if (ens[i].tag == ens[e].tag && !ens[i].released) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // An ensemble has ended once nothing more of it will issue, every band it issued
@@ -473,6 +476,7 @@ module tb_out;
           if (ens[e].abort_edge >= 0 && cycle > ens[e].abort_edge + 1) begin
             fail($sformatf("AW to %h of ensemble %0d after its abort", aw_addr, e));
           end
+          if (ens[e].cut) fail($sformatf("AW to %h of ensemble %0d after the reset", aw_addr, e));
           if (aw_tag != ens[e].tag) fail($sformatf("AW tag %0d, expected %0d", aw_tag, ens[e].tag));
           if (aw_final != (aw_addr + addr_t'(BURST_BYTES) == ens[e].base +
                            addr_t'(ens[e].bands * BAND_BYTES))) begin
@@ -482,6 +486,9 @@ module tb_out;
         if (int'(aw_len) != BURST_LEN - 1) fail($sformatf("AW length %0d", aw_len));
         if (aw_addr % addr_t'(BURST_BYTES) != 0) fail($sformatf("AW at %h not aligned", aw_addr));
       end
+
+      // A W beat is offered only once its AW has been taken
+      if (w_valid && bursts.size() == 0) fail("W beat offered before its AW was accepted");
 
       if (aw_valid && aw_ready) begin
         burst_t b;
@@ -516,7 +523,27 @@ module tb_out;
         if (sat_count == 0) fail("saturation report of zero pixels");
         reported_sat[sat_tag] += int'(sat_count);
       end
+    end else begin
+      aw_held <= 1'b0;
+      w_held  <= 1'b0;
     end
+  end
+
+  // Every request, beat, credit and report is low from the first edge of a reset
+  // through the first cycle after it
+  logic reset_seen_r = 1'b0;
+
+  always @(posedge clk) begin
+    if (reset_seen_r && (aw_valid || w_valid || credit || sat_valid)) begin
+      fail($sformatf(
+           "output active after a reset edge: AW %0d W %0d credit %0d saturation %0d",
+           aw_valid,
+           w_valid,
+           credit,
+           sat_valid
+           ));
+    end
+    reset_seen_r <= !rst_n;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -586,9 +613,162 @@ module tb_out;
     repeat (10) @(posedge clk);
   endtask
 
+  // Image check from ensemble first on: every pixel of a completed ensemble exactly
+  // once, every pixel written by an aborted one correct, and the counts since the last
+  // reset
+  task automatic check_images(input int first);
+    for (int e = first; e < ens.size(); e++) begin
+      int full_bursts;
+      if (ens[e].cut) continue;
+      full_bursts = ens[e].bands * BAND_BURSTS;
+      for (int i = 0; i < ens[e].bands * BAND_BYTES / 2; i++) begin
+        u64_t key = u64_t'(ens[e].base) + u64_t'(2 * i);
+        if (written_pix.exists(key)) begin
+          if (!expected_pix.exists(key)) begin
+            fail($sformatf("ensemble %0d: pixel at %h written but never sent", e, key));
+          end else if (written_pix[key] != expected_pix[key]) begin
+            fail($sformatf(
+                 "ensemble %0d: pixel at %h is %0d, expected %0d",
+                 e,
+                 key,
+                 written_pix[key],
+                 expected_pix[key]
+                 ));
+          end
+        end else if (ens[e].abort_edge < 0) begin
+          fail($sformatf("ensemble %0d: pixel at %h never written", e, key));
+        end
+      end
+      if (ens[e].abort_edge < 0 && ens[e].bursts_seen != full_bursts) begin
+        fail($sformatf("ensemble %0d: %0d bursts, expected %0d", e, ens[e].bursts_seen, full_bursts
+             ));
+      end
+      if (ens[e].abort_mode != ABORT_NONE && ens[e].abort_mode != ABORT_AT_BURST &&
+          ens[e].abort_edge < 0) begin
+        fail($sformatf("ensemble %0d: abort never sent", e));
+      end
+      if (!ens[e].released) fail($sformatf("ensemble %0d: tag never released", e));
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (reported_sat[t] != expected_sat[t]) begin
+        fail($sformatf(
+             "tag %0d: %0d saturated pixels reported, expected %0d",
+             t,
+             reported_sat[t],
+             expected_sat[t]
+             ));
+      end
+    end
+    if (credits_returned != bands_issued) begin
+      fail($sformatf("%0d credits returned for %0d bands", credits_returned, bands_issued));
+    end
+    if (bands_fed != bands_issued) fail("bands lost before the output stage");
+  endtask
+
+  // One core reset in mid-operation. An ensemble drains slowly behind an aborted one
+  // whose done is never taken, so the abort mark is set when the reset comes in the
+  // given state. Everything around the output stage is reset with it. Afterwards the
+  // tags of both run again and every band must be written once, with no stale burst,
+  // beat, credit or report.
+  typedef enum int {
+    TRIGGER_ANY,      // a random cycle
+    TRIGGER_AW_HELD,  // an AW request waits for ready
+    TRIGGER_W_HELD,   // a W beat waits for ready
+    TRIGGER_BAND_IN   // the first beat of a band arrives
+  } reset_trigger_e;
+
+  localparam int RESET_ROUNDS = 4;
+  localparam int TRIGGER_LIMIT = 20000;
+
+  function automatic logic triggered(input reset_trigger_e trigger);
+    case (trigger)
+      TRIGGER_AW_HELD: return aw_valid && !aw_ready;
+      TRIGGER_W_HELD: return w_valid && !w_ready;
+      TRIGGER_BAND_IN: return in_valid && in_ctx.first;
+      default: return rand_below(300) == 0;
+    endcase
+  endfunction
+
+  task automatic core_reset_round(input reset_trigger_e trigger);
+    int first_cut;
+    int first_after;
+    int waited = 0;
+    int marked = 0;
+    int cut = 0;
+
+    // Slow drain behind an aborted ensemble
+    aw_prob   = 5 + rand_below(30);
+    w_prob    = 5 + rand_below(30);
+    done_prob = 0;
+    first_cut = ens.size();
+    add_ensemble(2, ABORT_ISSUING);
+    ens[first_cut].abort_at = rand_below(NUM_PAIRS);
+    add_ensemble(8, ABORT_NONE);
+    repeat (NUM_PAIRS + 2) @(posedge clk);
+
+    // Reset in the chosen state
+    forever begin
+      if (triggered(trigger)) break;
+      if (++waited > TRIGGER_LIMIT) begin
+        fail($sformatf("reset state %s never reached", trigger.name()));
+        break;
+      end
+      @(posedge clk);
+    end
+    rst_n <= 1'b0;
+    @(posedge clk);
+
+    // The scheduler, the image port and the descriptor engine reset too
+    in_flight.delete();
+    bursts.delete();
+    credit_owner.delete();
+    drain_abort_edge.delete();
+    drain_abort_ens.delete();
+    credits = NUM_BUFFERS;
+    issuing = 1'b0;
+    issue_band = 0;
+    ens_pairs = 0;
+    done_pending = -1;
+    for (int e = first_cut; e < ens.size(); e++) begin
+      if (!ens[e].released) begin
+        ens[e].cut = 1'b1;
+        ens[e].released = 1'b1;
+        ens[e].issue_over = 1'b1;
+        releases++;
+        cut++;
+        if (mark_model[ens[e].tag]) marked++;
+      end
+    end
+    issue_ens = ens.size();
+    credits_returned = 0;
+    bands_issued = 0;
+    bands_fed = 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      expected_sat[t] = 0;
+      reported_sat[t] = 0;
+    end
+    repeat (3 + rand_below(5)) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Both tags again
+    aw_prob     = 10 + rand_below(91);
+    w_prob      = 30 + rand_below(71);
+    done_prob   = 60;
+    first_after = ens.size();
+    add_ensemble(1 + rand_below(4), ABORT_NONE);
+    ens[first_after].tag = ens[first_cut].tag;
+    add_ensemble(1 + rand_below(4), ABORT_NONE);
+    ens[first_after+1].tag = ens[first_cut+1].tag;
+    add_ensemble(1 + rand_below(4), ABORT_NONE);
+    wait_idle();
+    check_images(first_after);
+    $display("out: core reset with %s cut %0d ensembles, %0d of them with the abort mark set",
+             trigger.name(), cut, marked);
+    if (marked == 0) fail($sformatf("no abort mark was set at the reset with %s", trigger.name()));
+  endtask
+
   initial begin
     automatic int seed;
-    automatic int full_bursts;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h2545_F491_4F6C_DD1D ^ u64_t'(seed);
     void'(next_rand());
@@ -643,55 +823,16 @@ module tb_out;
     w_prob  = 100;
     wait_idle();
 
-    // Image check: every pixel of a completed ensemble exactly once, and every
-    // pixel written by an aborted one correct
-    foreach (ens[e]) begin
-      full_bursts = ens[e].bands * BAND_BURSTS;
-      for (int i = 0; i < ens[e].bands * BAND_BYTES / 2; i++) begin
-        automatic u64_t key = u64_t'(ens[e].base) + u64_t'(2 * i);
-        if (written_pix.exists(key)) begin
-          if (!expected_pix.exists(key)) begin
-            fail($sformatf("ensemble %0d: pixel at %h written but never sent", e, key));
-          end else if (written_pix[key] != expected_pix[key]) begin
-            fail($sformatf(
-                 "ensemble %0d: pixel at %h is %0d, expected %0d",
-                 e,
-                 key,
-                 written_pix[key],
-                 expected_pix[key]
-                 ));
-          end
-        end else if (ens[e].abort_edge < 0) begin
-          fail($sformatf("ensemble %0d: pixel at %h never written", e, key));
-        end
-      end
-      if (ens[e].abort_edge < 0 && ens[e].bursts_seen != full_bursts) begin
-        fail($sformatf("ensemble %0d: %0d bursts, expected %0d", e, ens[e].bursts_seen, full_bursts
-             ));
-      end
-      if (ens[e].abort_mode != ABORT_NONE && ens[e].abort_mode != ABORT_AT_BURST &&
-          ens[e].abort_edge < 0) begin
-        fail($sformatf("ensemble %0d: abort never sent", e));
-      end
-      if (!ens[e].released) fail($sformatf("ensemble %0d: tag never released", e));
-    end
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      if (reported_sat[t] != expected_sat[t]) begin
-        fail($sformatf(
-             "tag %0d: %0d saturated pixels reported, expected %0d",
-             t,
-             reported_sat[t],
-             expected_sat[t]
-             ));
-      end
-    end
-    if (credits_returned != bands_issued) begin
-      fail($sformatf("%0d credits returned for %0d bands", credits_returned, bands_issued));
-    end
-    if (bands_fed != bands_issued) fail("bands lost before the output stage");
-
+    check_images(0);
     $display("out: %0d bands, %0d bursts, %0d beats, %0d pixels written", bands_issued, aw_count,
              w_count, written_pix.num());
+
+    // Core resets in mid-operation: each round resets the output stage in one state
+    // and then runs both tags of the cut ensembles again
+    for (int round = 0; round < RESET_ROUNDS; round++) begin
+      core_reset_round(reset_trigger_e'(round));
+    end
+
     $display("out: abort drops by mark %0d, by buffer %0d, skips after a burst %0d", drop_by_mark,
              drop_by_buffer, skip_after_burst);
     $display("out: %0d bands arrived over %0d cycles after their abort, %0d aborted tags reused",
