@@ -466,7 +466,10 @@ A band's last pixels are therefore written a cycle after its last beat arrives, 
 its buffer is marked ready only then. A beat read from a buffer arrives a cycle
 after its address, so W beats leave through the W register and one skid entry, and
 a read starts only while one of the two is sure to be free when it arrives. With
-``i_w_ready`` held high the output still sends a beat in every cycle.
+``i_w_ready`` held high the output sends a beat in every cycle of a band. Freeing
+the buffer takes one cycle of its own before the next buffer's first read, so a
+backlog drains at 32 beats in 33 cycles at full size, well above the 32 beats that
+the array forms in a band's 64 cycles.
 
 An abort holds until the ensemble's ``done`` is taken, before the tag is handed out
 again. The output stage watches the ``done`` handshake itself (``i_done_valid``,
