@@ -292,7 +292,8 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - both
      - the scheduler and acquisition ring with the testbench as descriptor engine,
        capture, datapath and RF memory, exactly one performance cause in every
-       cycle, and a directed phase for each idle cause
+       cycle, a directed phase for each idle cause, and image write errors timed
+       around the cycle in which a finished ensemble's ``done`` is handed out
    * - ``sum_net``
      - both
      - random contributions and column tags against a direct sum

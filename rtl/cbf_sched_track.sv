@@ -247,12 +247,14 @@ module cbf_sched_track
     end
   end
 
-  // Completion, in order
+  // Completion, in order. An abort taken in the cycle of the pop would reach the
+  // datapath only after the done has released the tag, so the pop waits for it.
   logic head_ready;
 
   assign head_ready = order_valid && valid_r[order_head] && left_r[order_head]
       && freed_r[order_head] && !pulse_r[order_head]
-      && !(o_dp_abort_valid && o_dp_abort_tag == order_head);
+      && !(o_dp_abort_valid && o_dp_abort_tag == order_head)
+      && !abort_hit[order_head] && !error_hit[order_head];
   assign order_pop = head_ready && (!o_done_valid || i_done_ready);
 
   always_ff @(posedge i_clk) begin

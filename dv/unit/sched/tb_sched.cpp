@@ -191,6 +191,7 @@ struct Item {
   int bank = -1;
   int tag = 0;
   int engine_abort_after = -1;
+  int late_abort = -1;  // image write error this many cycles after the last credit, or none
   int rf_error_burst = -1;
   long ticket_at = 0;  // earliest ticket cycle, relative to the phase until it starts
   std::vector<int> acq;  // per angle, index into the acquisition list or -1
@@ -263,7 +264,7 @@ class Bench {
   Bench(int seed, const Geometry& g, const std::string& test, int verbose)
       : seed_(seed), g_(g), rng_(mix64(static_cast<uint64_t>(seed) * 7919 + 11)), verbose_(verbose) {
     if (test == "all") {
-      phases_ = {"basic", "kinds", "edge", "span", "flood", "errors", "starved", "rows", "delay", "out", "idle"};
+      phases_ = {"basic", "kinds", "edge", "span", "flood", "errors", "late", "starved", "rows", "delay", "out", "idle"};
       if (g_.channels == 128) phases_.push_back("perf");
     } else {
       phases_ = {test};
@@ -299,6 +300,7 @@ class Bench {
   void build_span();
   void build_flood();
   void build_errors();
+  void build_late();
   void build_perf();
   void build_throughput(int k, bool alternate);
   int build_cause(int cause);
@@ -358,6 +360,9 @@ class Bench {
   bool ticket_driven_ = false;
   bool done_ready_driven_ = false;
   int abort_pending_ = -1;
+  int late_item_ = -1;
+  long late_at_ = -1;
+  int done_tag_seen_ = -1;  // tag of the done valid in this cycle
   int recovery_item_ = -1;
   bool abort_driven_ = false;
   int abort_tag_driven_ = 0;
@@ -700,6 +705,24 @@ void Bench::build_errors() {
   add_epoch_end(1, seq);
 }
 
+// Image write errors that reach the scheduler around the cycle in which a finished
+// ensemble's done is handed out. The engine sends no abort once it sees the done
+// valid, so the error times run from the last credit to a few cycles past the done.
+void Bench::build_late() {
+  add_epoch_end(0, 0);
+  latency_ = kShortLatency;
+  int seq = 0;
+  long time = 20;
+  for (int e = 0; e < 8; ++e) {
+    cbf::EnsembleParams p = make_params(1, 0.34, 16);
+    p.row_count = 16;
+    p.first_row = rand_int(0, 400);
+    add_ensemble(1, &seq, &time, p, 1500, 1500, 0.0, 4096, "late abort");
+    items_.back().late_abort = e;
+  }
+  add_epoch_end(1, seq);
+}
+
 void Bench::build_perf() { build_throughput(4 * 4096, false); }
 
 // One single-angle ensemble whose every band needs rows and produces output, set up
@@ -776,6 +799,9 @@ void Bench::reset_state() {
   ticket_driven_ = false;
   done_ready_driven_ = false;
   abort_pending_ = -1;
+  late_item_ = -1;
+  late_at_ = -1;
+  done_tag_seen_ = -1;
   recovery_item_ = -1;
   abort_driven_ = false;
   order_.clear();
@@ -839,6 +865,8 @@ void Bench::start_phase() {
     build_flood();
   } else if (name == "errors") {
     build_errors();
+  } else if (name == "late") {
+    build_late();
   } else if (name == "starved") {
     expect_cause_ = build_cause(kPerfStarved);
   } else if (name == "rows") {
@@ -1045,7 +1073,7 @@ void Bench::abort_item(int i, int cause, long at) {
       if (!bands_[b].issued) oldest = false;
     }
   }
-  if (oldest && it.num_bands > 0) recovery_item_ = i;
+  if (oldest && it.num_bands > 0 && it.late_abort < 0) recovery_item_ = i;
   std::printf("cycle %ld: ensemble %d (tag %d) aborted, %s\n", at, i, it.tag,
               cause == kRfReadErr ? "read error" : "image write error");
 }
@@ -1350,8 +1378,10 @@ void Bench::observe(const int* obs, const svBitVecVal* wr) {
   } else if (obs[kObsTicketReady]) {
     error("ticket ready without a ticket");
   }
+  done_tag_seen_ = obs[kObsDoneValid] ? obs[kObsDoneTag] : -1;
   if (obs[kObsDoneValid] && done_ready_driven_) on_done(obs);
-  if (abort_driven_) {
+  // An abort that meets its tag's done already valid comes too late to count
+  if (abort_driven_ && done_tag_seen_ != abort_tag_driven_) {
     int i = item_of_tag(abort_tag_driven_);
     if (i >= 0) abort_item(i, kImgWriteErr, cycle_);
   }
@@ -1493,6 +1523,11 @@ void Bench::drive(int* drv, svBitVecVal* rdata) {
   busy_next_ = drv[kDrvBusy] != 0;
   if (!credits_.empty() && credits_.front().first <= next) {
     drv[kDrvCredit] = 1;
+    const Band& returned = bands_[credits_.front().second];
+    if (returned.last && items_[returned.item].late_abort >= 0) {
+      late_item_ = returned.item;
+      late_at_ = next + items_[returned.item].late_abort;
+    }
     bands_[credits_.front().second].credit_back = true;
     --outputs_used_;
     credits_.pop_front();
@@ -1562,6 +1597,12 @@ void Bench::drive(int* drv, svBitVecVal* rdata) {
   done_ready_driven_ = chance(0.8);
   drv[kDrvDoneReady] = done_ready_driven_;
   abort_driven_ = false;
+  // As the engine, no abort once the done is valid or taken
+  if (late_item_ >= 0 && next == late_at_) {
+    const Item& it = items_[late_item_];
+    if (!it.done && done_tag_seen_ != it.tag && it.abort_cause == 0) abort_pending_ = late_item_;
+    late_item_ = -1;
+  }
   if (abort_pending_ >= 0) {
     abort_driven_ = true;
     abort_tag_driven_ = items_[abort_pending_].tag;
