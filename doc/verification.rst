@@ -292,8 +292,10 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - both
      - the scheduler and acquisition ring with the testbench as descriptor engine,
        capture, datapath and RF memory, exactly one performance cause in every
-       cycle, a directed phase for each idle cause, and image write errors timed
-       around the cycle in which a finished ensemble's ``done`` is handed out
+       cycle, a directed phase for each idle cause, image write errors timed
+       around the cycle in which a finished ensemble's ``done`` is handed out, and a
+       core reset in mid-traffic followed by a full phase, with every request
+       output checked low in the first cycle out of reset
    * - ``sum_net``
      - both
      - random contributions and column tags against a direct sum

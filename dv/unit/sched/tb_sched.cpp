@@ -264,10 +264,13 @@ class Bench {
   Bench(int seed, const Geometry& g, const std::string& test, int verbose)
       : seed_(seed), g_(g), rng_(mix64(static_cast<uint64_t>(seed) * 7919 + 11)), verbose_(verbose) {
     if (test == "all") {
-      phases_ = {"basic", "kinds", "edge", "span", "flood", "errors", "late", "starved", "rows", "delay", "out", "idle"};
+      phases_ = {"basic", "kinds", "edge",   "span",    "flood", "errors", "late",
+                 "reset", "starved", "rows", "delay", "out",   "idle"};
       if (g_.channels == 128) phases_.push_back("perf");
     } else {
       phases_ = {test};
+      // A reset phase ends in the reset, so a normal phase follows it
+      if (test == "reset") phases_.push_back("basic");
     }
     std::printf("scheduler test: seed %d, %d channels x %d depths, phases:", seed_, g_.channels, g_.depths);
     for (const std::string& p : phases_) std::printf(" %s", p.c_str());
@@ -301,6 +304,7 @@ class Bench {
   void build_flood();
   void build_errors();
   void build_late();
+  void build_reset();
   void build_perf();
   void build_throughput(int k, bool alternate);
   int build_cause(int cause);
@@ -363,6 +367,7 @@ class Bench {
   int late_item_ = -1;
   long late_at_ = -1;
   int done_tag_seen_ = -1;  // tag of the done valid in this cycle
+  long reset_at_ = -1;      // phase cycle of a core reset in mid-traffic, or none
   int recovery_item_ = -1;
   bool abort_driven_ = false;
   int abort_tag_driven_ = 0;
@@ -723,6 +728,14 @@ void Bench::build_late() {
   add_epoch_end(1, seq);
 }
 
+// Traffic that a core reset cuts short, with reads outstanding and bands in the
+// array. The phase after it must run as from a clean start.
+void Bench::build_reset() {
+  build_basic();
+  latency_ = kLatency;
+  reset_at_ = rand_int(1200, 4000);
+}
+
 void Bench::build_perf() { build_throughput(4 * 4096, false); }
 
 // One single-angle ensemble whose every band needs rows and produces output, set up
@@ -802,6 +815,7 @@ void Bench::reset_state() {
   late_item_ = -1;
   late_at_ = -1;
   done_tag_seen_ = -1;
+  reset_at_ = -1;
   recovery_item_ = -1;
   abort_driven_ = false;
   order_.clear();
@@ -867,6 +881,8 @@ void Bench::start_phase() {
     build_errors();
   } else if (name == "late") {
     build_late();
+  } else if (name == "reset") {
+    build_reset();
   } else if (name == "starved") {
     expect_cause_ = build_cause(kPerfStarved);
   } else if (name == "rows") {
@@ -1313,6 +1329,15 @@ void Bench::on_done(const int* obs) {
 }
 
 void Bench::observe(const int* obs, const svBitVecVal* wr) {
+  // Nothing is offered in the first cycle out of reset
+  if (cycle_ == out_of_reset_) {
+    const int quiet[] = {kObsTicketReady,  kObsDoneValid, kObsPrepValid,  kObsIssue,    kObsWrValid,
+                         kObsDpAbortValid, kObsArValid,   kObsClaimValid, kObsFreeValid};
+    for (int k : quiet) {
+      if (obs[k]) error("output %d active in the first cycle out of reset", k);
+    }
+  }
+
   // Ring events
   if (alloc_driven_ >= 0) {
     Acq& q = acqs_[alloc_driven_];
@@ -1702,6 +1727,22 @@ int Bench::step(const int* obs, const svBitVecVal* wr, int* drv, svBitVecVal* rd
     return 0;
   }
   observe(obs, wr);
+  if (reset_at_ >= 0 && cycle_ - phase_start_ >= reset_at_) {
+    // Core reset in mid-traffic: the phase is dropped, and only its being busy is checked
+    int held = 0;
+    for (const Acq& q : acqs_) held += q.claimed && !q.freed;
+    std::printf("phase %s: core reset at cycle %ld with %zu RF bursts outstanding, %zu bands in the array, "
+                "%zu ensembles awaiting done, %d slots held\n",
+                phases_[phase_].c_str(), cycle_ - phase_start_, bursts_.size(), in_flight_.size(), order_.size(),
+                held);
+    if (bursts_.empty() && in_flight_.empty() && order_.empty()) error("core reset with nothing in progress");
+    ++phase_;
+    start_phase();
+    for (int k = 0; k < kNumDrv; ++k) drv[k] = 0;
+    for (int k = 0; k < 16; ++k) rdata[k] = 0;
+    drv[kDrvReset] = 1;
+    return 0;
+  }
   if (phase_complete()) {
     report_phase(obs[kObsFreeCount]);
     ++phase_;
