@@ -138,6 +138,8 @@ module cbf_capture
   logic                     end_due_r;
   logic                     arm_waits;
   logic                     arm_drop;
+  logic                     arm_cut;
+  logic                     link_r;
   logic                     sent_r;
   logic                     sent_arm_r;
   logic                     cmd_done;
@@ -345,12 +347,19 @@ module cbf_capture
   // ends the open epoch, and a frame reset drops the arming before any epoch starts.
   // The drop is taken only in a cycle with the hold asserted, because the register
   // file starts no epoch behind such a cycle.
+  //
+  // An ARM whose epoch started while the link was up, but that still waits behind
+  // another command when the link drops, is cut. Its epoch is counted open and closed
+  // by the marks as if the ARM had been sent and lost, so the outcome depends only on
+  // when the epoch started. An epoch start seen with the link down goes ahead once
+  // the link is up again.
   assign o_arming = pending_arm_r || (sent_r && sent_arm_r) || disarm_held_r;
   assign o_armed = armed_r;
   assign arm_take = i_arm && !o_arming;
   assign disarm_take = i_disarm && !i_arm && ((o_arming && !disarm_held_r) || armed_r);
   assign arm_waits = pending_arm_r && !go_seen_r && !i_arm_go && i_arm_hold;
   assign arm_drop = arm_waits && rd_lost;
+  assign arm_cut = link_r && !rd_link && pending_arm_r && go_seen_r;
   assign launch_ok = rd_link && !sent_r && !synth_r;
   assign launch_arm = launch_ok && pending_arm_r && (go_seen_r || i_arm_go);
   assign launch_end = launch_ok && arm_waits && end_due_r;
@@ -372,6 +381,11 @@ module cbf_capture
         set_r <= '{length: length_decoded, eq: i_eq_coef, mask: i_mask, offset: i_offset};
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) link_r <= 1'b0;
+    else link_r <= rd_link;
   end
 
   always_ff @(posedge i_clk) begin
@@ -428,11 +442,12 @@ module cbf_capture
           disarm_held_r    <= 1'b0;
         end
       end
-      if (arm_drop) begin
+      if (arm_drop || arm_cut) begin
         pending_arm_r    <= 1'b0;
         pending_disarm_r <= 1'b0;
         disarm_held_r    <= 1'b0;
       end
+      if (arm_cut) go_seen_r <= 1'b0;
     end
   end
 
@@ -475,7 +490,7 @@ module cbf_capture
         if (entry_in.epoch_end) seq_r <= '0;
         else seq_r <= seq_r + entry_in.lost + seq_t'(entry_in.row && entry_in.first);
       end
-      open_epochs_r <= open_epochs_r + EPOCHS_W'(launch_arm)
+      open_epochs_r <= open_epochs_r + EPOCHS_W'(launch_arm) + EPOCHS_W'(arm_cut)
                      - EPOCHS_W'(entry_load && entry_in.epoch_end);
       if (rd_lost) synth_r <= 1'b1;
       else if (!acq_open_r && open_epochs_r == '0 && extra_lost_r == '0) synth_r <= 1'b0;

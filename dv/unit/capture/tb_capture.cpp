@@ -208,6 +208,16 @@ void cap_frame_reset() {
   g.sat_clean = false;
 }
 
+// An epoch started at the core side whose ARM a frame reset took before the frame
+// domain armed: it ends with no start
+void cap_epoch_lost() {
+  if (g.cur_epoch >= 0) error("lost epoch while epoch %ld is open", g.cur_epoch);
+  Epoch e;
+  e.set = g.next_set;
+  e.ended = true;
+  g.epochs.push_back(e);
+}
+
 void cap_core_reset() {
   for (auto& e : g.epochs) e.abandoned = true;
   g.dut_epoch = g.epochs.size();

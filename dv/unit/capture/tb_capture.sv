@@ -26,6 +26,7 @@ module tb_capture;
     input int data []
   );
   import "DPI-C" function void cap_frame_reset();
+  import "DPI-C" function void cap_epoch_lost();
   import "DPI-C" function void cap_core_reset();
   import "DPI-C" function void cap_entry(
     input int drop,
@@ -72,6 +73,8 @@ module tb_capture;
   logic                       armed;
   logic                       arming;
   logic                       arm_go;
+  logic                       arm_hold;
+  logic                       arm_wait;
   logic                       entry_valid;
   logic                       entry_ready;
   logic                       entry_drop;
@@ -114,6 +117,7 @@ module tb_capture;
     mask = '0;
     eq_coef = '0;
     entry_ready = 1'b0;
+    arm_hold = 1'b0;
     stall_mode = 0;
     stall_left = 0;
     stall_request = 0;
@@ -150,9 +154,14 @@ module tb_capture;
 
   always #(CORE_HALF) clk = !clk;
 
-  // Epoch start as the register file gives it with both coefficient sets free: the
-  // cycle after an ARM is taken
-  always_ff @(posedge clk) arm_go <= rst_n && arm && !arming;
+  // Epoch start as the register file gives it: the cycle after an ARM is taken, or
+  // the cycle after the hold for a coefficient set is released
+  always_ff @(posedge clk) begin
+    logic due;
+    due = (arm && !arming) || (arm_wait && arming);
+    arm_wait <= rst_n && due && arm_hold;
+    arm_go <= rst_n && due && !arm_hold;
+  end
 
   cbf_capture dut (
       .i_frame_clk      (frame_clk),
@@ -164,7 +173,7 @@ module tb_capture;
       .i_rst_n          (rst_n),
       .i_arm            (arm),
       .i_arm_go         (arm_go),
-      .i_arm_hold       (1'b0),
+      .i_arm_hold       (arm_hold),
       .i_disarm         (disarm),
       .i_acq_length     (acq_length),
       .i_offset         (offset),
@@ -667,6 +676,48 @@ module tb_capture;
       arm_with(set_c);
       cap_drops_allowed(0);
       random_frames(15);
+      checkpoint();
+    end
+
+    // Frame reset while an ARM that waited for a coefficient set has started its epoch
+    // but cannot be sent yet, because the end command of the epoch it closed is still
+    // crossing. The epoch started before the reset, so the reset ends it with no start,
+    // as it ends one whose ARM was already sent, and capture stays disarmed.
+    repeat (2) begin
+      set_a = random_set($urandom_range(24, 2), 1);
+      set_b = random_set($urandom_range(24, 2), 1);
+      arm_with(set_a);
+      random_frames(6);
+      idle_frames(12);
+      @(posedge clk);
+      arm_hold   <= 1'b1;
+      arm        <= 1'b1;
+      acq_length <= LEN_W'(set_b.length);
+      eq_coef    <= eq_vector(set_b);
+      offset     <= offset_vector(set_b);
+      mask       <= mask_vector(set_b);
+      @(posedge clk);
+      if (arming) fail("ARM with both sets in use not taken");
+      arm <= 1'b0;
+      cap_set(decoded_length(set_b.length), set_b.eq[0], set_b.eq[1], set_b.eq[2], set_b.offset,
+              set_b.mask);
+      cap_length = decoded_length(set_b.length);
+      core_cycles(4);
+      arm_hold <= 1'b0;
+      while (!arm_go) @(posedge clk);
+      @(posedge clk);
+      if (!dut.go_seen_r || !dut.sent_r || dut.sent_arm_r) begin
+        fail("the end command was not crossing at the epoch start");
+      end
+      frame_rst_n <= 1'b0;
+      @(posedge frame_clk);
+      @(negedge frame_clk);
+      cap_epoch_lost();
+      repeat ($urandom_range(7, 4)) @(posedge frame_clk);
+      frame_rst_n <= 1'b1;
+      while (!dut.rd_link) @(posedge clk);
+      core_cycles(200);
+      if (armed || arming) fail("an epoch started before a frame reset was not ended by it");
       checkpoint();
     end
 
