@@ -538,6 +538,150 @@ the ``done`` handshake.
 The output stage has four band buffers, so the scheduler starts with four credits
 and issues a band that produces output only while it holds one.
 
+Capture (``cbf_capture``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Capture is the only unit with logic in both clock domains. The frame side frames each
+acquisition, filters it and writes one FIFO entry per row, and the core side hands
+the entries on to the capture writer as a valid/ready stream.
+
+On the frame side a frame is framed as it arrives, then passes the input register,
+a five-tap line that waits for ``x[n+2]``, and five equalizer stages, so a row is
+ready to enter the FIFO eight frame cycles after its frame. The line shifts on every
+frame clock, valid or not, and taps outside the row's own acquisition read zero. A
+row goes into the FIFO when it starts an acquisition or continues one whose rows
+have all gone in. A first row that finds the FIFO full becomes a lost start, and any
+later row that finds it full stops the acquisition with a drop mark. Lost starts,
+drop marks and epoch ends are held in registers and pushed on their own as soon as
+there is room, so they never wait for a later row.
+
+Each entry carries, in this order, a drop mark for the open acquisition, a count of
+lost starts, at most one row, and an epoch end. The capture writer works them off in
+that order, and the core side numbers the starts of each epoch from the same fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry field
+     - Meaning
+   * - ``drop``
+     - the open acquisition ends here and its slot is marked dropped
+   * - ``lost``
+     - starts whose first row never entered the FIFO, each taking a sequence number
+   * - ``row``, ``first``, ``last``, ``index``, ``data``
+     - one row of the open acquisition, or the first row of a new one
+   * - ``epoch_end``
+     - the epoch closes after every start above
+   * - ``seq``
+     - sequence number of the next start in the epoch (core side only)
+
+The FIFO holds 32 entries in flops written on the frame clock and read
+asynchronously on the core clock. Its Gray pointers cross in three flops. A link
+handshake (write request, read acknowledge and read up, two flops each) holds both
+pointers and their synchronizers at zero until both sides are out of reset and have
+seen each other. Because the link state crosses in one flop fewer than the pointers,
+a side always sees its peer drop the link before the peer's cleared pointer can
+arrive. When the frame domain resets, the core side first serves every entry whose
+pointer it had already seen, then pulses a loss (``rd_lost``) and clears its own
+pointer.
+
+Commands travel to the frame domain one at a time through a two-phase handshake
+(``cbf_sync_bus``) whose data is held stable until the acknowledge returns. An
+``ARM`` carries the capture set, and any other command only ends the epoch. A
+command that finds capture armed disarms it at once, and the frame domain takes the
+command only when the epoch's last row and its end mark are in the FIFO, so a new
+set never reaches rows of the old epoch. The frame side's ignored-frame and
+saturation counts go the other way through a second handshake, one transfer about
+every six frame cycles.
+
+The register file starts an epoch with ``i_arm_go``, a cycle after it takes an
+``ARM``, or later when both coefficient sets are in use. While it waits it holds
+``i_arm_hold``. During the wait capture sends an end command for the epoch that the
+``ARM`` closed, and the ``ARM`` itself goes out at ``i_arm_go``, or as soon as a
+command that is still crossing has completed. A ``DISARM`` while
+arming is held until the ``ARM`` has completed and then sent. At most two epochs are
+open at the core side (launched, end mark not yet passed on). A third arming waits
+with ``i_arm_hold``, because the descriptor engine frees the oldest epoch's
+coefficient set only after the writer has reported that epoch's end.
+
+A frame-domain reset loses what was in the frame pipeline and whatever command was
+crossing. The core side repairs the stream with entries of its own once the drain is
+done: a drop mark if an acquisition is still open, one lost start for every start the
+frame side counted but never delivered, and an epoch end for every epoch still open.
+The frame side keeps a Gray-coded count of its starts beside the FIFO for this, and
+the core compares it with the starts the drained entries carried. No ``ARM`` is sent
+before these marks are out, so they never follow an entry of the next epoch.
+
+Whether an arming survives a frame-domain reset depends on its epoch start. An
+arming whose epoch started while the link was up is ended by the reset. If its
+``ARM`` was lost while crossing, or was still waiting behind another command when
+the link dropped, its epoch is counted open and the marks close it, with the starts
+the frame domain took in it before the reset (none if the ``ARM`` never arrived).
+An arming whose epoch starts while the link is down goes ahead once the link is
+back. An arming that is still held for a coefficient set in the cycle the core side
+sees the loss is dropped, and the register file starts no epoch for it.
+
+Capture writer (``cbf_capture_writer``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The writer takes the entry stream, one step of an entry per cycle, and a start
+waits one cycle for the ring's answer before its rows are handled. A granted start
+gets one of 16 trackers, which counts the bursts of the acquisition that are not yet
+answered. A lost start that gets a slot has a tracker that is born ended and
+dropped. Trackers complete their slots in start order, once their acquisition has
+ended and their count is zero, with status ok, dropped or write error (a write
+error outranks a drop). The writer also numbers the epochs, reports each epoch end
+with its ``T`` to the descriptor engine, and closes epoch 0 with ``T`` = 0 at the
+first arming after reset.
+
+Rows go to the RF port's write channels (``cbf_axi_rf_wr``) one beat per cycle into
+a buffer of two bursts. A burst of up to four rows is committed with its last beat,
+which queues its address and its tracker, and only committed beats are offered on
+W. A drop mark takes back the beats of the burst still being collected. At most 16
+bursts are unanswered, and a response is taken only once the address and the last
+beat of the oldest unanswered burst have both been accepted.
+
+Acquisition ring (``cbf_acq_ring``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ring keeps one owner per slot (free, capture, ready or scheduler) and the
+epoch, sequence number, length and status of the acquisition in it. Every owner
+change comes from the owner's own request, and a request that finds the slot in
+another state is refused and flagged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - From
+     - Effect
+   * - allocate (epoch, sequence)
+     - capture writer
+     - granted in the same cycle if the slot at the allocation pointer is free, else
+       dropped, and the pointer moves one slot on either way
+   * - complete (slot, length, status)
+     - capture writer
+     - capture to ready
+   * - move (sequence, next epoch)
+     - scheduler
+     - moves the cursor, from which sequence numbers of its epoch map to slots
+   * - look up (sequence)
+     - scheduler
+     - next cycle: the slot, whether capture has seen that start, whether the slot
+       holds it, and whether it is ready
+   * - claim, free (slot)
+     - scheduler
+     - ready to scheduler, scheduler to free
+   * - discard (epoch)
+     - scheduler
+     - every ready slot of the epoch to free, once no slot of the epoch is in
+       capture and no allocation of it is made in that cycle
+
+Because the pointer moves on every start, sequence number ``s`` of an epoch always
+sits ``s`` slots after the epoch's first, and the scheduler finds a slot by
+arithmetic from its cursor. A claim wins over a discard of the same slot in one
+cycle.
+
 Control interfaces
 ~~~~~~~~~~~~~~~~~~
 
