@@ -996,7 +996,10 @@ Settled cases
        last row from before the reset, goes ahead, and capture arms once the frame
        domain is out of reset and linked again. A wait that ends later still is
        canceled: ``STATUS.ARMING`` clears and the epoch number stays. A synchronizer
-       that resolves late can move the first of these edges one core cycle later
+       that resolves late can move the first of these edges one core cycle later.
+       An ``ARM`` written after the core side has taken that last row is not
+       affected by the reset, even while the frame domain is still in it: the
+       arming waits as usual and capture arms once the frame domain is linked again
    * - saturation count of an aborted ensemble
      - pixels of bands dropped after the abort may or may not be counted, in the
        record and in ``CNT_OUT_SAT``
