@@ -156,26 +156,66 @@ module cbf_axi_rf_rd
   end
 
   // Assertions
+  localparam int PAGE_BYTES = 4096;
+  localparam int PAGE_W = $clog2(PAGE_BYTES);
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
 
   // The address channel holds its request until accepted, and offers nothing in reset
+  a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_arvalid && !i_arready |=> o_arvalid && $stable(
       o_ar.addr
   ) && $stable(
       o_ar.len
-  ));
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_arvalid && !o_rready);
+  ))
+  else $error("AR changed before it was accepted");
+
+  a_reset_quiet :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_arvalid && !o_rready)
+  else $error("AR or RREADY high in the cycle after a reset cycle");
 
   // Bursts stay within 4 KiB and the queue
+  a_burst_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    req_take |-> i_req_len < AXI_LEN_W'(MAX_BURST)
-                   && int'(i_req_addr[11:0]) + (int'(i_req_len) + 1) * (AXI_DATA_W / 8) <= 4096);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= COUNT_W'(MAX_OUTSTANDING));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issued_r <= held_r);
+                   && int'(i_req_addr[PAGE_W-1:0]) + (int'(i_req_len) + 1) * BEAT_BYTES <= PAGE_BYTES)
+  else $error("RF read burst crosses a 4 KiB page or is too long");
+
+  a_queue_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   held_r <= COUNT_W'(MAX_OUTSTANDING) && issued_r <= held_r)
+  else $error("RF read queue count out of range");
 
   // Returned beats belong to an outstanding burst on ID 0
+  a_r_stray :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !beat_stray)
-  else $error("cbf_axi_rf_rd: read beat with no burst outstanding, dropped");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> i_r.id == '0);
+  else $error("read beat with no burst outstanding, dropped");
+
+  a_r_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_take |-> i_r.id == '0)
+  else $error("read beat on an unused ID");
+
+  // Every burst returns exactly the beats it asked for, so the tag queue stays aligned
+  logic [MAX_OUTSTANDING-1:0][AXI_LEN_W-1:0] len_r;
+  logic [AXI_LEN_W-1:0] r_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (req_take) begin
+      len_r[tail_r] <= i_req_len;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_beat_r <= '0;
+    end else if (beat_take) begin
+      r_beat_r <= i_r.last ? '0 : r_beat_r + 1'b1;
+    end
+  end
+
+  a_r_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   beat_take |-> i_r.last == (r_beat_r == len_r[head_r]))
+  else $error("RF read burst returned the wrong number of beats");
 
 endmodule
