@@ -127,8 +127,8 @@ behind the port prefix (``o_rf_awaddr``, ``i_rf_rvalid``, ``o_img_wstrb``). The
 block drives ``ID`` = 0 on every request, ``SIZE`` = 6 (64 bytes), ``BURST`` = INCR,
 ``LOCK`` = 0, ``CACHE`` = 4'b0011, ``PROT`` = 3'b000, ``QOS`` = 0 and full write
 strobes. Every burst is at most 16 beats and aligned to its size, so no burst
-crosses a 4 KiB boundary. ``RREADY`` and ``BREADY`` are held high while the core is
-out of reset. An ``RRESP`` or ``BRESP`` of SLVERR or DECERR is an error response.
+crosses a 4 KiB boundary. ``RREADY`` and ``BREADY`` are low while the core is in
+reset and in the first cycle after it, and high from then on. An ``RRESP`` or ``BRESP`` of SLVERR or DECERR is an error response.
 
 Operation
 ---------
@@ -184,6 +184,12 @@ before that tail are served from the ended epoch as long as complete sets remain
   with status ``EPOCH_END``, its acquisitions are freed, and the next descriptor
   starts the following epoch at number 0;
 - a descriptor whose first number is ``T`` starts the following epoch at number 0.
+
+The engine counts the starts of an epoch in 16 bits, so it must never fall 65,536
+or more starts behind capture within one epoch (about 2.7 s of back-to-back
+2,560-row acquisitions with the engine disabled). Past that its count wraps, and a
+descriptor can wait for starts already seen and be cut with ``EPOCH_END`` when the
+epoch ends.
 
 Once the engine reaches the recorded tail, every slot of the ended epoch that no
 ensemble took is freed and counted in ``CNT_DISCARDED``, and ``IRQ_STATUS.DISCARD``
