@@ -74,7 +74,7 @@ module cbf_delay_table
 
   // A rotating buffer is never written
   for (genvar g = 0; g < GROUPS; g++) begin : g_assert
-    for (genvar b = 0; b < 2; b++) begin : g_buffer
+    for (genvar b = 0; b < 2; b++) begin : g_rotating
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
                        i_rotate[g][b] |-> !(i_weight_valid && i_weight_buf == 1'(b)));
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
