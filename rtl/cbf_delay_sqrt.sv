@@ -71,15 +71,6 @@ module cbf_delay_sqrt
       always_ff @(posedge i_clk) begin
         rem_r <= take ? trial[k+1:0] : partial[k+1:0];
       end
-
-      // The dropped top bit is zero while the remainder stays within twice the root
-      if (k == 0) begin : g_check_first
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                         i_valid |-> (take ? !trial[k+2] : !partial[k+2]));
-      end else begin : g_check_next
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                         valid_r[k-1] |-> (take ? !trial[k+2] : !partial[k+2]));
-      end
     end else begin : g_last
       // Only the root bit is needed from the last stage
       assign take = {1'b0, partial} >= {2'b00, g_digit[k-1].root_r, 2'b01};
@@ -121,6 +112,22 @@ module cbf_delay_sqrt
   // Widths and range
   if (ROOT_W - 1 != RX_W) begin : g_width_check
     $error("cbf_delay_sqrt: root width does not match RX_W");
+  end
+
+  // The dropped top bit of each kept remainder is zero while it stays within twice
+  // the root
+  for (genvar k = 0; k < ROOT_W - 1; k++) begin : g_remainder_check
+    logic stage_valid;
+
+    if (k == 0) begin : g_first
+      assign stage_valid = i_valid;
+    end else begin : g_next
+      assign stage_valid = valid_r[k-1];
+    end
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     stage_valid |-> (g_digit[k].take ? !g_digit[k].g_rem.trial[k+2]
+                                                      : !g_digit[k].partial[k+2]));
   end
 
   // The rounded root must fit RX_W bits (X below 2^40 - 2^20)
