@@ -189,11 +189,15 @@ Delay generator (``cbf_delay_gen``)
      - both configuration banks, static while a bank is in use
    * - ``i_cfg_load``
      - ``logic [1:0]``
-     - pulse: bank ``b`` was written, derive its tables (``THR``, ``DSQ``, ``C`` and
+     - pulse: bank ``b`` was written, derive its tables (``THR``, ``DSQ`` and the
        ``S`` of every angle)
    * - ``o_cfg_ready``
      - ``logic [1:0]``
-     - bank's derived tables are valid; cleared by ``i_cfg_load``
+     - bank's derived tables are valid; cleared in the cycle after ``i_cfg_load``
+   * - ``o_thr``, ``o_dsq``, ``o_slope``
+     - per bank, ``THR[1..32]``, ``DSQ[0..32]``, ``slope_t`` per angle
+     - the derived tables, also read by the scheduler for band ranges; valid
+       while ``o_cfg_ready`` is set
    * - ``i_prep_valid``, ``o_prep_ready``, ``i_prep_band``
      - valid/ready, ``band_t``
      - the next band whose table is to be built, in issue order
