@@ -19,8 +19,10 @@ started=$SECONDS
 
 # Work list. At full size only the tests of dv/ci_full.txt run, their first seed,
 # because full-size runs take minutes to hours; -f runs every other full-size seed
-# and nothing at the reduced size. Coverage runs every size and seed. Every job is
-# queued with the cores and gigabytes it takes.
+# and nothing at the reduced size. Coverage runs every size and seed of the unit
+# tests and the first seed of each top-level test, whose other seeds repeat the same
+# scenario with other random traffic. Every job is queued with the cores and
+# gigabytes it takes.
 ci_full=" $(grep -v '^#' dv/ci_full.txt | tr '\n' ' ') "
 labels=()
 declare -A label_seeds=() label_bench=() bench_runs=()
@@ -30,7 +32,7 @@ for name in "$@"; do
     [[ $skip == *" $label "* ]] && { echo "SKIP $label"; continue; }
     seeds=($(cat "dv/unit/$name/SEEDS.$size" 2>/dev/null || cat "dv/unit/$name/SEEDS" 2>/dev/null || echo 1))
     if [ $coverage -eq 1 ]; then
-      :
+      [[ $name == top_* ]] && seeds=("${seeds[0]}")
     elif [ $size = full ] && [[ $ci_full == *" $name "* ]]; then
       [ $full_seeds -eq 1 ] && seeds=("${seeds[@]:1}") || seeds=("${seeds[0]}")
     elif [ $size = full ]; then

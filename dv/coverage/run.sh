@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs every test at its sizes and seeds in coverage builds, then merges and reports.
+# Runs every test in coverage builds (top-level tests at their first seed), then merges and reports.
 set -u
 build=$1
 shift
