@@ -178,15 +178,17 @@ module cbf_interp_array
     end
 
     // Total delay of each ring position for both columns, the column of each
-    // slice and the band's window limits seen from the first tap
+    // slice and the band's window limits seen from the first tap. The slices
+    // register the column themselves, so it goes out a cycle ahead of the delays.
     tsum_t    [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0][1:0] tsum;
     delay_t   [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0][1:0] t64_r;
-    col_sel_e [GROUP_CHANNELS-1:0]                      delay_sel_r;
+    col_sel_e [GROUP_CHANNELS-1:0]                      copy_sel;
     pos_t                                               pos_lead_r;
     len_t                                               length_lead_r;
 
     always_comb begin
       for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+        copy_sel[slice] = column_of(FIRST + slice, pair_copy_r);
         for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
           for (int column = 0; column < 2; column++) begin
             tsum[slice][depth][column] = tsum_t'(base_copy_r[depth][column])
@@ -203,7 +205,6 @@ module cbf_interp_array
             t64_r[slice][depth][column] <= delay_t'(tsum[slice][depth][column] >>> TSUM_SHIFT);
           end
         end
-        delay_sel_r[slice] <= column_of(FIRST + slice, pair_copy_r);
       end
       pos_lead_r    <= pos_off_copy_r - pos_t'(TAP_LEAD);
       length_lead_r <= length_copy_r + len_t'(TAP_LEAD);
@@ -249,7 +250,7 @@ module cbf_interp_array
           .i_clk        (i_clk),
           .i_rst_n      (i_rst_n),
           .i_valid      (valid_delay_r),
-          .i_sel        (delay_sel_r[slice]),
+          .i_sel        (copy_sel[slice]),
           .i_t64        (t64_r[slice]),
           .i_pos_lead   (pos_lead_r),
           .i_length_lead(length_lead_r),
@@ -391,6 +392,18 @@ module cbf_interp_array
                      valid_r[WEIGHT_COPY_STAGE] |->
                          g_group[group].late_pair_r[WEIGHT_COPY_STAGE] == ctx_r[WEIGHT_COPY_STAGE].pair)
     else $error("group %0d weight stage pair apart from the root's", group);
+
+    // The column that each slice registers is that of the root's pair
+    for (genvar slice = 0; slice < GROUP_CHANNELS; slice++) begin : g_sel_check
+      column_at_delays :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       valid_r[DELAY_STAGE] |->
+                           g_group[group].g_slice[slice].u_slice.sel_r
+                           == column_of(
+          FIRST + slice, ctx_r[DELAY_STAGE].pair
+      ))
+      else $error("group %0d slice %0d column apart from the root's pair", group, slice);
+    end
 
     out_pair_copied :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

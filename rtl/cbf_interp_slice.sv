@@ -11,7 +11,7 @@ module cbf_interp_slice
     input logic i_clk,
     input logic i_rst_n,
 
-    // Delays of both columns
+    // Delays of both columns, and the column select a cycle ahead of them
     input logic                           i_valid,
     input col_sel_e                       i_sel,
     input delay_t   [NUM_DEPTHS-1:0][1:0] i_t64,
@@ -89,6 +89,17 @@ module cbf_interp_slice
     return count_t'(value);
   endfunction
 
+  // Column select
+  //
+  // The select is registered at the port, so the array's path into the slice ends
+  // at a flop. It fans out to every delay bit ahead of the window arithmetic, and
+  // behind the array's own register that path did not fit the cycle.
+  col_sel_e sel_r;
+
+  always_ff @(posedge i_clk) begin
+    sel_r <= i_sel;
+  end
+
   // Own column, window start and the rows of the depths
   delay_t       [NUM_DEPTHS-1:0] delay;
   tap_row_t     [NUM_DEPTHS-1:0] row;
@@ -98,7 +109,7 @@ module cbf_interp_slice
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      delay[depth] = i_t64[depth][i_sel==COL_HIGH];
+      delay[depth] = i_t64[depth][sel_r==COL_HIGH];
       row[depth] = tap_row_t'(delay[depth] >>> DELAY_FRAC);
       rise_full[depth] = row_cmp_t'(row[depth]) - row_cmp_t'(row[0]);
     end
@@ -353,11 +364,11 @@ module cbf_interp_slice
 
   taps_in_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_valid && (i_sel != COL_IDLE)) |-> rise_ok)
+                   (i_valid && (sel_r != COL_IDLE)) |-> rise_ok)
   else $error("a depth's row lies outside 0 to %0d rows past depth 0", NUM_DEPTHS);
 
   sel_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_sel))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(sel_r))
   else $error("unknown column select");
 
 endmodule

@@ -36,9 +36,9 @@ endmodule
 bind cbf_interp_slice cbf_cover_interp_slice u_cover_interp_slice (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
-    .i_active     (i_valid && i_sel != COL_IDLE),
-    .i_delay_first(i_t64[0][i_sel==COL_HIGH]),
-    .i_delay_last (i_t64[NUM_DEPTHS-1][i_sel==COL_HIGH]),
+    .i_active     (i_valid && sel_r != COL_IDLE),
+    .i_delay_first(i_t64[0][sel_r==COL_HIGH]),
+    .i_delay_last (i_t64[NUM_DEPTHS-1][sel_r==COL_HIGH]),
     .i_length_lead(i_length_lead)
 );
 
