@@ -61,6 +61,10 @@ module cbf_interp_slice
     $error("a tree of %0d taps outgrows the %0d-bit tap sum", NUM_TAPS, FSUM_W);
   end
 
+  if (CHBUF_RD_LAT < 1) begin : g_read_check
+    $error("the window limits are clamped during the buffer read, which takes no cycle");
+  end
+
   typedef logic signed [TAPROW_W-1:0] tap_row_t;
   typedef logic signed [ROW_CMP_W-1:0] row_cmp_t;
   typedef logic [COUNT_W-1:0] count_t;
@@ -83,6 +87,15 @@ module cbf_interp_slice
     phase_t [NUM_DEPTHS-1:0] phase;
   } window_ctrl_t;
 
+  // The same in the cycle of the request, before the limits are clamped
+  typedef struct packed {
+    logic [OFF_W-1:0]        win_off;
+    row_cmp_t                lead;
+    row_cmp_t                room;
+    rise_t [NUM_DEPTHS-1:0]  rise;
+    phase_t [NUM_DEPTHS-1:0] phase;
+  } request_ctrl_t;
+
   function automatic count_t clamp_count(row_cmp_t value);
     if (value <= 0) return '0;
     if (value >= row_cmp_t'(SPAN)) return count_t'(SPAN);
@@ -101,11 +114,11 @@ module cbf_interp_slice
   end
 
   // Own column, window start and the rows of the depths
-  delay_t       [NUM_DEPTHS-1:0] delay;
-  tap_row_t     [NUM_DEPTHS-1:0] row;
-  row_cmp_t     [NUM_DEPTHS-1:0] rise_full;
-  pos_t                          first_pos;
-  window_ctrl_t                  ctrl_nxt;
+  delay_t        [NUM_DEPTHS-1:0] delay;
+  tap_row_t      [NUM_DEPTHS-1:0] row;
+  row_cmp_t      [NUM_DEPTHS-1:0] rise_full;
+  pos_t                           first_pos;
+  request_ctrl_t                  request_nxt;
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
@@ -116,26 +129,40 @@ module cbf_interp_slice
 
     first_pos = pos_t'(row[0]) + i_pos_lead;
 
-    ctrl_nxt.win_off = first_pos[OFF_W-1:0];
-    ctrl_nxt.lead    = clamp_count(row_cmp_t'(TAP_LEAD) - row_cmp_t'(row[0]));
-    ctrl_nxt.room    = clamp_count(row_cmp_t'({1'b0, i_length_lead}) - row_cmp_t'(row[0]));
-    ctrl_nxt.rise[0] = '0;
+    request_nxt.win_off = first_pos[OFF_W-1:0];
+    request_nxt.lead    = row_cmp_t'(TAP_LEAD) - row_cmp_t'(row[0]);
+    request_nxt.room    = row_cmp_t'({1'b0, i_length_lead}) - row_cmp_t'(row[0]);
+    request_nxt.rise[0] = '0;
     for (int depth = 1; depth < NUM_DEPTHS; depth++) begin
-      ctrl_nxt.rise[depth] = rise_t'(row[depth] - row[0]);
+      request_nxt.rise[depth] = rise_t'(row[depth] - row[0]);
     end
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      ctrl_nxt.phase[depth] = delay[depth][PHASE_W-1:0];
+      request_nxt.phase[depth] = delay[depth][PHASE_W-1:0];
     end
   end
 
   // Read request and the window layout in flight
-  block_t                        rd_block_r;
-  window_ctrl_t [CHBUF_RD_LAT:0] ctrl_r;
+  //
+  // The limits are clamped in the cycle after the request, to keep the compares
+  // off the path from the array's delay registers into the slice.
+  block_t                         rd_block_r;
+  request_ctrl_t                  request_r;
+  window_ctrl_t                   ctrl_clamped;
+  window_ctrl_t  [CHBUF_RD_LAT:1] ctrl_r;
+
+  always_comb begin
+    ctrl_clamped.win_off = request_r.win_off;
+    ctrl_clamped.lead    = clamp_count(request_r.lead);
+    ctrl_clamped.room    = clamp_count(request_r.room);
+    ctrl_clamped.rise    = request_r.rise;
+    ctrl_clamped.phase   = request_r.phase;
+  end
 
   always_ff @(posedge i_clk) begin
     rd_block_r <= first_pos[POS_W-1:OFF_W];
-    ctrl_r[0]  <= ctrl_nxt;
-    for (int stage = 1; stage <= CHBUF_RD_LAT; stage++) begin
+    request_r  <= request_nxt;
+    ctrl_r[1]  <= ctrl_clamped;
+    for (int stage = 2; stage <= CHBUF_RD_LAT; stage++) begin
       ctrl_r[stage] <= ctrl_r[stage-1];
     end
   end
