@@ -332,6 +332,16 @@ beat's entry:
 Only the first row adds a cycle. Assertions check every copy against its source,
 delayed by the copy's stage.
 
+The slice is synthesized once and kept as a module, so the paths that enter it from
+the array must end early in its first cycle. Each slice therefore registers its own
+column select at its input, in the stage of the delay add, and the array drives it
+from the column decode of its group's pair copy, a cycle ahead of the delays. In the
+cycle of the window request the slice only picks its column's delays, forms the
+window's block and offset and subtracts the depth-0 row from the tap lead and from
+the band's length. The two differences are clamped to the span in the first cycle
+of the buffer read. An assertion checks each slice's registered column against the
+root's pair.
+
 The slice's pipeline takes 14 cycles (``INTERP_LATENCY``, ``CHBUF_RD_LAT + 12``):
 the delay base and the receive delays registered at the array's input, their group
 copies, the delay add, the column pick and window request, two cycles of buffer
