@@ -690,7 +690,7 @@ Control interfaces
 
 The control side splits into the ensemble side (descriptor engine, records and the
 image port) and the RF side (capture writer, acquisition ring, scheduler and the RF
-port). They meet at three handshakes.
+port). They meet at three handshakes and a hold.
 
 .. list-table::
    :header-rows: 1
@@ -701,6 +701,9 @@ port). They meet at three handshakes.
    * - ``ticket`` (valid/ready, ``ticket_t``)
      - descriptor engine to scheduler
      - the next ensemble in descriptor order, its bank written and loaded
+   * - ``ticket_hold`` (level)
+     - descriptor engine to scheduler
+     - accept no ticket other than ``ENS_EPOCH``
    * - ``done`` (valid/ready, ``done_t``)
      - scheduler to descriptor engine
      - the ensemble has left the array: its last band's output buffer was freed,
@@ -735,6 +738,14 @@ ready slots, and derives the compound roles from the angles that remain. A
 for a cut). On an RF read error, or an abort request, the scheduler stops reading
 and issuing the ensemble, drops its image writes in the output stage, waits for its
 outstanding reads, frees its slots and reports ``done`` with the cause.
+
+A ticket that has been looked up still waits for acceptance while the descriptor
+engine holds tickets. The engine holds them while it is halted, and already in the
+cycle in which a failed record response arrives from the image port, two cycles
+before its halted state is set, so no ensemble starts once a halt is due. Without
+the hold, a ticket offered before the halt would be accepted as soon as its last
+acquisition landed, because the valid/ready rule does not let the engine withdraw
+it. ``ENS_EPOCH`` tickets pass the hold.
 
 The descriptor engine owns both configuration banks. It rewrites a bank only after
 the ``done`` of the last ensemble that used it. It writes the record of an ensemble

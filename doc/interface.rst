@@ -803,6 +803,12 @@ which no output buffer is free counts under ``PERF_STALL_OUT``.
        acquisitions of the next ensemble are looked up and all are complete, or
        while the last bands drain to the image port
 
+A halt adds no cause of its own. While the engine is halted and the array is empty,
+a cycle counts under ``PERF_STARVED`` as long as the next ensemble waits for an
+acquisition or the next descriptor for its starts, and under ``PERF_IDLE`` once the
+next ensemble's acquisitions are all complete and only the halt keeps it from
+starting.
+
 The causes are taken where bands are issued and delayed by the two cycles from issue
 to the array. ``PERF_CYCLES`` and the six counters follow ``CTRL.ENABLE`` one cycle
 late and together, so a read set up two or more cycles after the access phase of the
@@ -1021,9 +1027,12 @@ Settled cases
      - the engine halts with ``HALT_CAUSE`` = 2. The failed record is not written
        again and takes no entry: ``CPL_HEAD`` stays, so the next record goes into
        the same entry, and ``CNT_ENSEMBLES`` is not counted for it. Ensembles that
-       started before the halt run on and write their records. The descriptor
-       waiting to start and every later one wait for ``CTRL.RESUME``, also when
-       the failed record handed its entry back
+       started before the halt run on and write their records. No ensemble starts
+       from the core cycle after the failing response's handshake on the image
+       port, two cycles before ``STATUS.HALTED`` is set. The descriptor waiting to
+       start and every later one wait for ``CTRL.RESUME``, even when all their
+       acquisitions have arrived and even when the failed record handed its entry
+       back
    * - ``CNT_DISCARDED``
      - counts only acquisitions that hold a slot; ``IRQ_STATUS.DISCARD`` is set when
        at least one is counted

@@ -297,7 +297,9 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - both
      - the scheduler and acquisition ring with the testbench as descriptor engine,
        capture, datapath and RF memory, exactly one performance cause in every
-       cycle, a directed phase for each idle cause, image write errors timed
+       cycle, a directed phase for each idle cause, a phase in which the
+       descriptor engine's hold keeps a ready ticket unaccepted (counted idle)
+       and then holds random tickets through their lookup, image write errors timed
        around the cycle in which a finished ensemble's ``done`` is handed out, and a
        core reset in mid-traffic followed by a full phase, with every request
        output checked low in the first cycle out of reset
@@ -370,6 +372,12 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
        more queued. The halt, ``CPL_HEAD`` and ``CNT_ENSEMBLES`` are checked, no
        ensemble may start while halted, and every ensemble behind is bit-exact after
        ``CTRL.RESUME``.
+   * - ``top_cpl_error_waiting``
+     - small
+     - a record write error while the next descriptor's ticket waits for an
+       acquisition still being captured. That ensemble must not start (no RF read,
+       no record) until ``CTRL.RESUME``, after which its record goes into the failed
+       entry.
    * - ``top_disarm``
      - small
      - ``CTRL.DISARM`` while arming, in mid-acquisition and between acquisitions

@@ -31,6 +31,7 @@ module cbf_desc
     output logic                           o_arm_hold,
     output logic                           o_wait_starts,
     output logic                           o_halted,
+    output logic                           o_ticket_hold,
     output logic        [HALT_CAUSE_W-1:0] o_halt_cause,
     output logic                           o_busy,
     output ring_t                          o_desc_head,
@@ -330,9 +331,13 @@ module cbf_desc
     end
   end
 
-  assign o_halted     = halted_r;
-  assign o_halt_cause = halt_cause_r;
-  assign admit_staged = admit && !halted_r;
+  assign o_halted      = halted_r;
+  assign o_halt_cause  = halt_cause_r;
+  assign admit_staged  = admit && !halted_r;
+
+  // Tickets are held from the cycle after a failed record response reaches the port,
+  // two cycles ahead of HALTED, so that no ensemble starts after that response
+  assign o_ticket_hold = halted_r || record_error || (i_rec_resp_valid && i_rec_resp_error);
 
   // Saturated pixels counted as they are reported
   always_ff @(posedge i_clk) begin

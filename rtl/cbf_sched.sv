@@ -1,6 +1,7 @@
 // Tile scheduler
 
-// Tickets are taken in order once their acquisitions are resolved in the ring. The
+// Tickets are taken in order once their acquisitions are resolved in the ring and the
+// descriptor engine does not hold them, which it does while it is halted. The
 // walker turns each ensemble into passes (tile, then surviving angle) whose rows are
 // fetched into the channel buffers through the window, and each pass is cut into
 // bands that are prepared ahead and issued as their rows land. While one ensemble is
@@ -27,6 +28,7 @@ module cbf_sched
     input  logic    i_ticket_valid,
     output logic    o_ticket_ready,
     input  ticket_t i_ticket,
+    input  logic    i_ticket_hold,
     output logic    o_done_valid,
     input  logic    i_done_ready,
     output done_t   o_done,
@@ -139,6 +141,7 @@ module cbf_sched
       .i_ticket_valid   (i_ticket_valid),
       .o_ticket_ready   (o_ticket_ready),
       .i_ticket         (i_ticket),
+      .i_hold           (i_ticket_hold),
       .o_move_valid     (o_ring_move_valid),
       .o_move_seq       (o_ring_move_seq),
       .o_move_next_epoch(o_ring_move_next_epoch),

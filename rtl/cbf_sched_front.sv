@@ -7,7 +7,8 @@
 // lengths until its reads and bands are finished, and then frees its claimed slots one
 // per cycle. An epoch ticket discards the ended epoch's leftover slots and moves the
 // cursor T slots on to sequence 0 of the next epoch. It holds no context and gets no
-// done.
+// done. While the descriptor engine is halted a looked-up ticket waits before it is
+// accepted, so an ensemble that has not started stays unstarted until RESUME.
 module cbf_sched_front
   import cbf_pkg::*;
   import cbf_sched_pkg::*;
@@ -19,6 +20,7 @@ module cbf_sched_front
     input  logic    i_ticket_valid,
     output logic    o_ticket_ready,
     input  ticket_t i_ticket,
+    input  logic    i_hold,
 
     // Acquisition ring
     output logic                o_move_valid,
@@ -134,6 +136,7 @@ module cbf_sched_front
   // Decisions
   logic                start;
   logic                start_ensemble;
+  logic                accept;
   logic                epoch_take;
   logic                resolved;
   logic                claim;
@@ -147,6 +150,7 @@ module cbf_sched_front
       && (i_ticket.kind == ENS_EPOCH || (ctx_available && !i_tag_busy[i_ticket.tag]));
   assign start_ensemble = start && i_ticket.kind != ENS_EPOCH;
   assign epoch_take = state_r == F_EPOCH && i_discard_ready;
+  assign accept = state_r == F_ACCEPT && !i_hold;
 
   assign resolved = ans_hit_r ? ans_ready_r : ans_seen_r;
   assign claim = state_r == F_DECIDE && ans_hit_r && ans_ready_r;
@@ -227,8 +231,10 @@ module cbf_sched_front
           state_r <= F_LOOK;
         end
         F_ACCEPT: begin
-          waiting_r <= 1'b0;
-          state_r   <= F_IDLE;
+          if (accept) begin
+            waiting_r <= 1'b0;
+            state_r   <= F_IDLE;
+          end
         end
         default: state_r <= F_IDLE;
       endcase
@@ -263,8 +269,8 @@ module cbf_sched_front
   assign o_claim_valid = claim;
   assign o_claim_slot = ans_slot_r;
 
-  assign o_ticket_ready = state_r == F_ACCEPT || epoch_take;
-  assign o_accept_valid = state_r == F_ACCEPT;
+  assign o_ticket_ready = accept || epoch_take;
+  assign o_accept_valid = accept;
   assign o_accept_ctx = fill_r;
   assign o_accept_tag = ticket_r.tag;
   assign o_accept_status = status;
@@ -333,7 +339,7 @@ module cbf_sched_front
             end
           end
           CTX_FILL: begin
-            if (state_r == F_ACCEPT) begin
+            if (accept) begin
               ctx_state_r[c] <= run ? CTX_ACTIVE : CTX_FREEING;
             end
           end
@@ -388,6 +394,13 @@ module cbf_sched_front
       i_ticket
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ticket_ready |-> i_ticket_valid);
+
+  // No ensemble is accepted while held, and a held ticket keeps its lookup
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_accept_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_hold && i_ticket.kind != ENS_EPOCH |-> !o_ticket_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   state_r == F_ACCEPT && i_hold |=> state_r == F_ACCEPT);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    start_ensemble |-> i_ticket.num_angles != '0
                    && i_ticket.num_angles <= angle_count_t'(MAX_ANGLES));

@@ -207,6 +207,7 @@ module cbf_top
   logic                                      arm_hold;
   coef_table_t [1:0]                         coef_set;
   logic                                      halted;
+  logic                                      ticket_hold;
   logic    [HALT_CAUSE_W-1:0]                halt_cause;
   logic                                      desc_busy;
   logic                                      desc_wait_starts;
@@ -555,6 +556,7 @@ module cbf_top
       .o_arm_hold       (arm_hold),
       .o_wait_starts    (desc_wait_starts),
       .o_halted         (halted),
+      .o_ticket_hold    (ticket_hold),
       .o_halt_cause     (halt_cause),
       .o_busy           (desc_busy),
       .o_desc_head      (desc_head),
@@ -660,6 +662,7 @@ module cbf_top
       .i_ticket_valid        (ticket_valid),
       .o_ticket_ready        (ticket_ready),
       .i_ticket              (ticket),
+      .i_ticket_hold         (ticket_hold),
       .o_done_valid          (done_valid),
       .i_done_ready          (done_ready),
       .o_done                (done),
@@ -763,5 +766,11 @@ module cbf_top
   a_ring_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ring_refused)
   else $error("acquisition ring refused a request from a unit that does not own the slot");
+
+  // A halted engine starts no ensemble
+  a_halt_holds_tickets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   halted && ticket_valid && ticket.kind != ENS_EPOCH |-> !ticket_ready)
+  else $error("an ensemble was started while the descriptor engine was halted");
 
 endmodule

@@ -48,6 +48,7 @@ module tb_desc;
   logic arm_hold;
   logic wait_starts;
   logic halted;
+  logic ticket_hold;
   logic [2:0] halt_cause;
   logic busy;
   logic [15:0] desc_head;
@@ -148,6 +149,7 @@ module tb_desc;
       .o_arm_hold       (arm_hold),
       .o_wait_starts    (wait_starts),
       .o_halted         (halted),
+      .o_ticket_hold    (ticket_hold),
       .o_halt_cause     (halt_cause),
       .o_busy           (busy),
       .o_desc_head      (desc_head),
@@ -393,5 +395,9 @@ module tb_desc;
     end
   end
   /* verilator lint_on BLKSEQ */
+
+  // Tickets are held whenever halted, and from the cycle a failed record response arrives
+  assert property (@(posedge clk) disable iff (!rst_n) halted |-> ticket_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) rec_resp_valid && rec_resp_error |-> ticket_hold);
 
 endmodule

@@ -96,6 +96,7 @@ enum Drv {
   kDrvRLast,
   kDrvRId,
   kDrvReset,
+  kDrvHold,
   kNumDrv
 };
 
@@ -265,7 +266,7 @@ class Bench {
       : seed_(seed), g_(g), rng_(mix64(static_cast<uint64_t>(seed) * 7919 + 11)), verbose_(verbose) {
     if (test == "all") {
       phases_ = {"basic", "kinds", "edge",   "span",    "flood", "errors", "late",
-                 "reset", "starved", "rows", "delay", "out",   "idle"};
+                 "reset", "starved", "rows", "delay", "out",   "idle",  "hold"};
       if (g_.channels == 128) phases_.push_back("perf");
     } else {
       phases_ = {test};
@@ -308,6 +309,7 @@ class Bench {
   void build_perf();
   void build_throughput(int k, bool alternate);
   int build_cause(int cause);
+  int build_hold();
 
   // Cycle behaviour
   void observe(const int* obs, const svBitVecVal* wr);
@@ -400,6 +402,14 @@ class Bench {
   long prep_hold_until_ = 0;  // no preparation taken before this cycle
   long build_extra_ = 0;      // added to every table build
   long credit_delay_ = 0;     // added to every output buffer drain
+  long hold_until_ = 0;       // tickets held as by a halted engine before this cycle
+  bool hold_random_ = false;  // after that, random tickets held until complete and a while on
+  bool hold_driven_ = false;
+  int hold_item_ = -1;        // the last ticket the random holds have decided on
+  bool hold_this_ = false;
+  long hold_end_ = -1;
+  int held_tickets_ = 0;
+  long held_ready_ = 0;  // cycles with a complete ticket held, after the directed hold
   bool busy_prev_ = false;    // busy driven in the last cycle, this cycle and the next
   bool busy_now_ = false;
   bool busy_next_ = false;
@@ -766,6 +776,33 @@ int Bench::build_cause(int cause) {
   return cause;
 }
 
+// A halted engine's hold: the first ensemble's acquisition is complete and its ticket
+// offered, but held, so nothing is accepted and the array counts idle. Most later
+// tickets are held from their offer until some cycles after they are complete.
+int Bench::build_hold() {
+  add_epoch_end(0, 0);
+  int seq = 0;
+  long time = 20;
+  cbf::EnsembleParams p = make_params(1, 0.34, 64);
+  p.first_row = 0;
+  p.t0 = 0;
+  p.row_count = 64;
+  if (!legal(p)) error("directed descriptor rejected");
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "held");
+  acqs_[items_.back().acq[0]].duration = 10;
+  latency_ = kShortLatency;
+  hold_until_ = kCauseWait;
+  hold_random_ = true;
+  int count = g_.channels == 128 ? 3 : 6;
+  for (int e = 0; e < count; ++e) {
+    int num = rand_int(1, g_.channels == 128 ? 3 : 6);
+    p = make_params(num, 0.34, g_.channels == 128 ? 200 : 700);
+    add_ensemble(1, &seq, &time, p, 50, 300, 0.12, 0, "random holds");
+  }
+  add_epoch_end(1, seq);
+  return kPerfIdle;
+}
+
 void Bench::build_throughput(int k, bool alternate) {
   add_epoch_end(0, 0);
   int seq = 0;
@@ -857,6 +894,14 @@ void Bench::reset_state() {
   prep_hold_until_ = 0;
   build_extra_ = 0;
   credit_delay_ = 0;
+  hold_until_ = 0;
+  hold_random_ = false;
+  hold_driven_ = false;
+  hold_item_ = -1;
+  hold_this_ = false;
+  hold_end_ = -1;
+  held_tickets_ = 0;
+  held_ready_ = 0;
   busy_prev_ = busy_now_ = busy_next_ = false;
   expect_cause_ = 0;
   cause_run_ = 0;
@@ -893,6 +938,8 @@ void Bench::start_phase() {
     expect_cause_ = build_cause(kPerfStallOut);
   } else if (name == "idle") {
     expect_cause_ = build_cause(kPerfIdle);
+  } else if (name == "hold") {
+    expect_cause_ = build_hold();
   } else if (name == "perf") {
     build_perf();
   } else if (name == "perf9") {
@@ -907,6 +954,7 @@ void Bench::start_phase() {
   for (Acq& a : acqs_) a.start += cycle_ + kResetCycles;
   for (Item& it : items_) it.ticket_at += cycle_ + kResetCycles;
   prep_hold_until_ += cycle_ + kResetCycles;
+  if (hold_until_ > 0) hold_until_ += cycle_ + kResetCycles;
   std::stable_sort(acqs_.begin(), acqs_.end(), [](const Acq& x, const Acq& y) { return x.start < y.start; });
   // Rebuild item acquisition indices by epoch and sequence number
   for (Item& it : items_) {
@@ -1396,7 +1444,14 @@ void Bench::observe(const int* obs, const svBitVecVal* wr) {
     }
   }
 
-  // Tickets and dones
+  // Tickets and dones. An epoch ticket is no ensemble and may pass a hold.
+  if (hold_driven_ && obs[kObsTicketReady] && next_item_ < items_.size() && items_[next_item_].kind != kEpoch) {
+    error("%s ticket of item %zu accepted while held", kKindName[items_[next_item_].kind], next_item_);
+  }
+  if (hold_driven_ && ticket_driven_ && cycle_ >= hold_until_ && items_[next_item_].kind == kRun &&
+      acquisitions_complete(int(next_item_))) {
+    ++held_ready_;
+  }
   if (ticket_driven_ && obs[kObsTicketReady]) {
     on_accept(int(next_item_));
     ++next_item_;
@@ -1501,6 +1556,11 @@ bool Bench::cause_condition() const {
     case kPerfStallOut:
       return !prepared_.empty() && bands_[size_t(prepared_.front().first)].output && !credit;
     case kPerfIdle:
+      if (hold_until_ > 0) {
+        return hold_driven_ && cycle_ + 1 < hold_until_ && next_item_ < items_.size() &&
+               items_[next_item_].kind == kRun && ticket_driven_ && acquisitions_complete(int(next_item_)) &&
+               order_.empty() && !bands_pending();
+      }
       return next_item_ < items_.size() && items_[next_item_].kind == kRun && cycle_ + 1 < items_[next_item_].ticket_at &&
              order_.empty();
     default:
@@ -1619,6 +1679,27 @@ void Bench::drive(int* drv, svBitVecVal* rdata) {
       drv[kDrvTicketLimit] = it.limit;
     }
   }
+
+  // Hold: one long directed hold, then random tickets held from their first offered
+  // cycle through their lookup and 20 to 100 cycles past their last acquisition
+  if (next < hold_until_) {
+    hold_driven_ = true;
+  } else if (hold_random_) {
+    if (ticket_driven_ && next_item_ < items_.size() && int(next_item_) != hold_item_ &&
+        items_[next_item_].kind == kRun) {
+      hold_item_ = int(next_item_);
+      hold_this_ = chance(0.8);
+      hold_end_ = -1;
+      if (hold_this_) ++held_tickets_;
+    }
+    bool current = ticket_driven_ && int(next_item_) == hold_item_ && hold_this_;
+    if (current && hold_end_ < 0 && acquisitions_complete(hold_item_)) hold_end_ = next + rand_int(20, 100);
+    hold_driven_ = current && (hold_end_ < 0 || next < hold_end_);
+  } else {
+    hold_driven_ = false;
+  }
+  drv[kDrvHold] = hold_driven_;
+
   done_ready_driven_ = chance(0.8);
   drv[kDrvDoneReady] = done_ready_driven_;
   abort_driven_ = false;
@@ -1692,6 +1773,14 @@ void Bench::report_phase(int free_count) {
               phases_[phase_].c_str(), cycle_ - phase_start_, stats_.issued, stats_.first_issue - phase_start_,
               stats_.angles, stats_.busy, stats_.starved, stats_.stall_rows, stats_.stall_delay, stats_.stall_out,
               stats_.idle);
+  if (hold_random_) {
+    std::printf("random holds: %d tickets held, %ld cycles with a complete ticket held\n", held_tickets_,
+                held_ready_);
+    if (held_tickets_ == 0 || held_ready_ < 20L * held_tickets_) {
+      error("random holds kept %d tickets for %ld cycles once complete, expected at least 20 each", held_tickets_,
+            held_ready_);
+    }
+  }
   if (expect_cause_ != 0) {
     std::printf("directed cause %02x checked in %ld cycles\n", expect_cause_, cause_checked_);
     if (cause_checked_ < kCauseMinChecked) {

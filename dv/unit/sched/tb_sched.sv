@@ -6,7 +6,7 @@ module tb_sched;
   import cbf_axi_pkg::*;
 
   localparam int NUM_OBS = 44;
-  localparam int NUM_DRV = 31;
+  localparam int NUM_DRV = 32;
   localparam addr_t ACQ_BASE = 40'h12_3400_0000;
 
   import "DPI-C" function int sc_init(
@@ -47,6 +47,7 @@ module tb_sched;
   logic ticket_valid;
   logic ticket_ready;
   ticket_t ticket;
+  logic ticket_hold;
   logic done_valid;
   logic done_ready;
   done_t done;
@@ -134,6 +135,7 @@ module tb_sched;
       .i_ticket_valid        (ticket_valid),
       .o_ticket_ready        (ticket_ready),
       .i_ticket              (ticket),
+      .i_ticket_hold         (ticket_hold),
       .o_done_valid          (done_valid),
       .i_done_ready          (done_ready),
       .o_done                (done),
@@ -362,6 +364,7 @@ module tb_sched;
     slope = '0;
     ticket_valid = 1'b0;
     ticket = '0;
+    ticket_hold = 1'b0;
     done_ready = 1'b0;
     abort_valid = 1'b0;
     abort_tag = '0;
@@ -396,6 +399,7 @@ module tb_sched;
     cfg_ready <= drv_bits[12*32+:2];
 
     ticket_valid <= drv_bits[0*32];
+    ticket_hold <= drv_bits[31*32];
     ticket.bank <= drv_bits[1*32];
     ticket.tag <= tag_t'(drv_bits[2*32+:32]);
     ticket.epoch <= EPOCH_W'(drv_bits[3*32+:32]);
