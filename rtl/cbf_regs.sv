@@ -204,6 +204,7 @@ module cbf_regs
 
   // Index bits of the register arrays
   localparam int COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
+  localparam int COUNTER_READ_WORDS = 1 << COUNTER_INDEX_W;
   localparam int MASK_INDEX_W = (MASK_WORDS > 1) ? $clog2(MASK_WORDS) : 1;
   localparam int MASK_READ_WORDS = 1 << MASK_INDEX_W;
   localparam int EQ_INDEX_W = $clog2(NUM_EQ_COEFS);
@@ -311,6 +312,7 @@ module cbf_regs
   logic                                                          perf_enable_r;
   logic        [                           5:0]                  perf_causes;
   counter_t    [              NUM_COUNTERS-1:0]                  counter_r;
+  counter_t    [        COUNTER_READ_WORDS-1:0]                  counter_words;
   count_t      [              NUM_COUNTERS-1:0]                  counter_inc;
   logic        [                APB_DATA_W-1:0]                  status_value;
   logic        [           COUNTER_INDEX_W-1:0]                  counter_index;
@@ -446,7 +448,7 @@ module cbf_regs
         read_data[ACQ_FREE_MIN_LSB+:FREE_W] = free_low;
       end
       [WORD_CNT_FIRST : WORD_CNT_LAST], [WORD_PERF_FIRST : WORD_PERF_LAST]: begin
-        read_data = counter_r[counter_index];
+        read_data = counter_words[counter_index];
       end
       [WORD_OFFSET_FIRST : WORD_OFFSET_LAST]: begin
         setup_index[CHANNEL_W-1:0] = offset_index;
@@ -633,11 +635,13 @@ module cbf_regs
 
   // Read views padded to a power of two
   always_comb begin
-    mask_words                   = '0;
-    mask_words[NUM_CHANNELS-1:0] = mask_r;
-    eq_words                     = '0;
-    eq_words[NUM_EQ_COEFS-1:0]   = eq_r;
-    interp_words                 = '0;
+    counter_words                   = '0;
+    counter_words[NUM_COUNTERS-1:0] = counter_r;
+    mask_words                      = '0;
+    mask_words[NUM_CHANNELS-1:0]    = mask_r;
+    eq_words                        = '0;
+    eq_words[NUM_EQ_COEFS-1:0]      = eq_r;
+    interp_words                    = '0;
     for (int set = 0; set < COEF_SETS; set++) begin
       interp_words[set][NUM_TAPS-1:0] = interp_r[set];
     end
