@@ -401,3 +401,137 @@ accesses around the new write path through cycle by cycle.
      - low
      - The architecture gives the new figures and says what the assertion checks.
      - documents only
+
+Release review
+--------------
+
+Before the release the whole RTL was read once more, in five groups (capture and
+the ring; the register file, the descriptor engine and the memory ports; the
+scheduler, the window and the channel buffers; the delay generator and the array;
+the summing network, the compound accumulator and the output stage), each by a
+reviewer who had no part in that group's design, against the specification and the
+architecture. The reviewers hunted deadlocks, races between requests on one
+resource, resets in mid-operation and paths that cannot meet the clock, and worked
+each suspect case through the RTL cycle by cycle. Each fault found in the RTL was
+first shown by a test that failed, then fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 35
+     - An image write error of tag t reaches the scheduler's abort input in the
+       cycle the scheduler hands out t's finished ``done``, two cycles after its last
+       credit (the engine has not yet seen the ``done``). The ``done`` is taken
+       with status 0 and the abort reaches the output stage a cycle after the
+       release, so the output stage keeps its mark and drops every image write of
+       the next ensemble with tag t, whose record can still say OK.
+     - high
+     - A ``done`` waits while an abort or a read error of its tag is being taken.
+     - ``sched`` unit test, phase ``late``: image write errors from the last credit
+       to a few cycles past the ``done``
+   * - 36
+     - Two 1-angle descriptors and two back-to-back acquisitions of 2,000 rows, and
+       the first ensemble's record write fails. The engine halts, but the second
+       ensemble, whose ticket was offered once its starts were seen and waited for
+       its acquisition to land, runs and writes its record before ``RESUME``,
+       because a ticket on offer could not be withdrawn.
+     - medium
+     - The engine holds the scheduler's intake from the cycle after the failing
+       response (two cycles before ``STATUS.HALTED``) until ``RESUME``. The
+       specification states the cycle and how the held cycles are counted.
+     - ``top_cpl_error_waiting`` (new); ``sched`` unit test, phase ``hold``
+   * - 37
+     - ``CTRL.ARM`` with both coefficient sets in use sends the end of the open
+       epoch, and the wait ends while that end command is still crossing to the
+       frame domain. A frame-domain reset then arrives before the frame domain takes
+       the end command. The ``ARM`` is kept through the reset and capture arms
+       again, against the settled case, which says the reset ends the new epoch.
+     - medium
+     - In the cycle the FIFO link drops, an ``ARM`` whose epoch start was seen but
+       not yet sent is cut, and its epoch is counted open and closed.
+     - ``capture`` unit test, phase with the coefficient-set hold driven as the
+       register file drives it
+   * - 38
+     - The root level of the summing network adds two 25-bit operands in one
+       stage, one bit over the rule of one 24-bit add per stage.
+     - low
+     - The root add is split over two stages with a registered carry, and the
+       network's latency in the package grows by one cycle.
+     - ``sum_net`` and ``datapath`` unit tests; synthesis of ``cbf_sum_net``
+   * - 39
+     - A burst of the RF read port that returns more or fewer beats than its
+       length is not checked, and every later beat would carry the wrong tag.
+     - low
+     - An assertion counts the beats of each burst against its length.
+     - not shown firing, because no testbench returns a bad burst
+   * - 40
+     - ``RREADY`` and ``BREADY`` are low in the first cycle after reset, while the
+       specification said they are high whenever the core is out of reset.
+     - low
+     - The specification gives the first cycle.
+     - documents only
+   * - 41
+     - The engine counts an epoch's starts in 16 bits. Left 65,536 starts behind
+       (the engine disabled for about 2.7 s of acquisitions), a descriptor can wait
+       for starts it already has and be cut at the epoch's end.
+     - low
+     - The specification states the bound.
+     - documents only
+   * - 42
+     - An ``ARM`` written after a frame-domain reset has been drained on the core
+       side, while the frame domain is still in reset, waits and then arms once the
+       frame domain is linked. The specification said a frame-domain reset during
+       the wait cancels an arming, without saying which resets count.
+     - low
+     - The specification states that such an ``ARM`` is not canceled.
+     - documents only
+   * - 43
+     - The counter read of the register file indexes an 18-entry array with a
+       5-bit index, which elaboration flags. The address decode guards it, but the
+       netlist may give any value past the end.
+     - low
+     - The counters are read through a view padded to 32 entries, as the other
+       register arrays.
+     - ``regs`` unit test; ``make elab`` without the warning
+   * - 44
+     - The architecture said the output stage drains its band buffers with a write
+       beat in every cycle. Freeing a drained buffer takes a cycle of its own, so a
+       full-size band of 32 beats takes 33 cycles.
+     - low
+     - The architecture states it. The rate is far above the array's 32 beats in
+       64 cycles, so the RTL is unchanged.
+     - a measurement on a copy of the ``out`` unit test, not in CI
+   * - 45
+     - The ``out``, ``sched`` and ``capture`` unit tests never reset their unit in
+       mid-operation, and the capture test held the coefficient-set hold low.
+     - low
+     - Each test gained a phase of resets at random busy cycles, with checks of
+       the outputs in the first cycle after reset; the capture test drives the
+       hold.
+     - ``out``, ``sched`` and ``capture`` unit tests
+   * - 46
+     - The delay table's assertion loop shared its name with the table's own loop
+       (a lint warning), the square root checked its remainders in the middle of
+       its logic, and the architecture's port table of the delay generator was
+       incomplete.
+     - low
+     - Renamed, moved to the end of the module, and completed.
+     - ``make lint`` with no warning; ``delay_sqrt`` and ``delay_gen`` unit tests
+
+The reviewers also noted, without a change: the flop form of the single-port RAM
+keeps its read data across a write, where the macro's model does not, and no
+instance uses it; the capture writer and the RF write port drive some registered
+outputs without an ``_r`` register of their own; the equal write-sample copies of
+the channel buffers stay apart only through the synthesis setting that keeps
+equal registers; a cycle in which the next band waits to be handed to the delay
+generator with no output credit free counts as ``PERF_STALL_DELAY``; the capture
+writer's entry-ready output reaches about 1,850 flop enables of capture at full
+size, a path timed only in a whole-block synthesis; and the intake's new hold
+input is a few gates behind registers of the image port and the engine, which no
+synthesis of the block has timed yet.
