@@ -208,6 +208,10 @@ module cbf_datapath
                    dly_valid |-> ##INTERP_LATENCY interp_valid)
   else $error("array output not %0d cycles after its input", INTERP_LATENCY);
 
+  a_sum_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) interp_valid |-> ##SUM_LATENCY sum_valid)
+  else $error("column sums not %0d cycles after the contributions", SUM_LATENCY);
+
   a_issue_to_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> ##DELAY_ISSUE_LAT dly_valid)
   else $error("first beat not %0d cycles after issue", DELAY_ISSUE_LAT);

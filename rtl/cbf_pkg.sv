@@ -73,6 +73,7 @@ package cbf_pkg;
   localparam int APOD_SHIFT = 9;
   localparam int CONTRIB_W = 19;  // apodized contribution to the trees
   localparam int TREE_W = 25;  // column sum of one angle
+  localparam int STAGE_ADD_W = 24;  // widest add in one pipeline stage
   localparam int ACC_W = 32;  // compound sum
   localparam int PIXEL_W = 16;  // beamformed output
   localparam int SHIFT_W = 4;  // output shift 0..15
@@ -132,6 +133,14 @@ package cbf_pkg;
   localparam int INTERP_LATENCY = CHBUF_RD_LAT + 12;  // interpolation array, beat in to contributions out
   localparam int DELAY_ISSUE_LAT = 2;  // band issue to the delay generator's first beat
   localparam int OUT_BUFFERS = 4;  // output band buffers, one credit each
+
+  // Summing network: one stage per tree level, and a second stage for each level
+  // whose operands are wider than STAGE_ADD_W. Level l adds CONTRIB_W + l bit
+  // operands, capped at TREE_W.
+  localparam int SUM_SPLIT_FIRST = STAGE_ADD_W + 1 - CONTRIB_W;  // first level that is split
+  localparam int SUM_SPLIT_LEVELS = (TREE_W <= STAGE_ADD_W || CHANNEL_W <= SUM_SPLIT_FIRST) ? 0
+                                    : CHANNEL_W - SUM_SPLIT_FIRST;
+  localparam int SUM_LATENCY = CHANNEL_W + SUM_SPLIT_LEVELS;  // contributions in to column sums out
 
   // APB
   localparam int APB_ADDR_W = 12;

@@ -3,7 +3,7 @@
 module tb_sum_net;
   import cbf_pkg::*;
 
-  localparam int LATENCY = CHANNEL_W;
+  localparam int LATENCY = SUM_LATENCY;
   localparam int BEATS = 6000;
 
   logic                                           clk = 1'b0;
