@@ -405,10 +405,15 @@ Takes ``i_valid``, ``i_ctx``, ``i_contrib`` and ``i_sel`` and gives ``o_valid``,
 ``o_ctx`` and ``tree_t [NUM_DEPTHS-1:0][1:0] o_sum``: per depth the sum over the
 slices tagged ``COL_LOW`` (index 0) and ``COL_HIGH`` (index 1).
 
-Each tree level adds pairs in one registered stage, ``log2(NUM_CHANNELS)`` cycles in
-all. Every flop of a level feeds exactly one adder of the next, and the valid and
-context pipelines drive only their own next stage, so no flop of the network drives
-loads in more than one group and the network needs no copies.
+Each tree level adds pairs in one registered stage. A level whose operands are
+wider than 24 bits (``STAGE_ADD_W``) is split over two stages: the first adds the
+low 24 bits and registers the carry together with the operands' high bits, and the
+second adds the high bits and the carry. At full size only the root level is split,
+because its operands reach 25 bits, so the network takes 8 cycles
+(``SUM_LATENCY``). The reduced build adds at most 22-bit operands and takes 4.
+Every flop of a level feeds exactly one adder of the next, and the valid and context
+pipelines drive only their own next stage, so no flop of the network drives loads in
+more than one group and the network needs no copies.
 
 Compound accumulator (``cbf_compound``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
