@@ -333,7 +333,9 @@ error. The ring frees a slot when its ensemble ends, when it is discarded at an
 epoch end with no ensemble, and at a core reset. A start that finds its slot in use
 changes nothing. ``ACQ_FREE`` shows how many of the 64 slots are free and the lowest
 that number has been since software last read it, so ``FREE_MIN`` = 0 warns that a
-start may have been dropped for want of a slot.
+start may have been dropped for want of a slot. The converse does not hold: because
+slots are used in ring order, a start can find its own slot in use while others are
+free, so ``CNT_DROP_RING`` is the count of drops.
 
 Descriptor
 ----------
