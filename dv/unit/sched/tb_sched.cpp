@@ -266,7 +266,7 @@ class Bench {
       : seed_(seed), g_(g), rng_(mix64(static_cast<uint64_t>(seed) * 7919 + 11)), verbose_(verbose) {
     if (test == "all") {
       phases_ = {"basic", "kinds", "edge",   "span",    "flood", "errors", "late",
-                 "reset", "starved", "rows", "delay", "out",   "idle",  "hold"};
+                 "reset", "starved", "rows", "delay", "out",   "idle",  "drained", "hold"};
       if (g_.channels == 128) phases_.push_back("perf");
     } else {
       phases_ = {test};
@@ -310,6 +310,7 @@ class Bench {
   void build_throughput(int k, bool alternate);
   int build_cause(int cause);
   int build_hold();
+  int build_drained();
 
   // Cycle behaviour
   void observe(const int* obs, const svBitVecVal* wr);
@@ -776,6 +777,27 @@ int Bench::build_cause(int cause) {
   return cause;
 }
 
+// An ensemble runs to its done and the next ticket comes much later, so the array
+// counts idle with the intake back at rest after an accept
+int Bench::build_drained() {
+  add_epoch_end(0, 0);
+  int seq = 0;
+  long time = 20;
+  cbf::EnsembleParams p = make_params(1, 0.34, 64);
+  p.first_row = 0;
+  p.t0 = 0;
+  p.row_count = 64;
+  if (!legal(p)) error("directed descriptor rejected");
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "first");
+  acqs_[items_.back().acq[0]].duration = 10;
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "after the rest");
+  acqs_[items_.back().acq[0]].duration = 10;
+  items_.back().ticket_at = 2 * kCauseWait;
+  latency_ = kShortLatency;
+  add_epoch_end(1, seq);
+  return kPerfIdle;
+}
+
 // A halted engine's hold: the first ensemble's acquisition is complete and its ticket
 // offered, but held, so nothing is accepted and the array counts idle. Most later
 // tickets are held from their offer until some cycles after they are complete.
@@ -938,6 +960,8 @@ void Bench::start_phase() {
     expect_cause_ = build_cause(kPerfStallOut);
   } else if (name == "idle") {
     expect_cause_ = build_cause(kPerfIdle);
+  } else if (name == "drained") {
+    expect_cause_ = build_drained();
   } else if (name == "hold") {
     expect_cause_ = build_hold();
   } else if (name == "perf") {
