@@ -297,11 +297,12 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - both
      - the scheduler and acquisition ring with the testbench as descriptor engine,
        capture, datapath and RF memory, exactly one performance cause in every
-       cycle, a directed phase for each idle cause, a phase in which the
-       descriptor engine's hold keeps a ready ticket unaccepted (counted idle)
-       and then holds random tickets through their lookup, image write errors timed
-       around the cycle in which a finished ensemble's ``done`` is handed out, and a
-       core reset in mid-traffic followed by a full phase, with every request
+       cycle, a directed phase for each idle cause, a phase that runs an ensemble
+       to its ``done`` and then offers no ticket for a while (counted idle), a
+       phase in which the descriptor engine's hold keeps a ready ticket
+       unaccepted (counted idle) and then holds random tickets through their
+       lookup, image write errors timed around the cycle in which a finished
+       ensemble's ``done`` is handed out, and a core reset in mid-traffic followed by a full phase, with every request
        output checked low in the first cycle out of reset
    * - ``sum_net``
      - both
