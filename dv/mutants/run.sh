@@ -75,6 +75,11 @@ mutant() {
   place=$(python3 dv/mutants/table.py apply "$id" "$dir")
   if [ "$place" = gone ]; then
     result="line gone"
+  elif ! slang --top cbf_top -F "$dir/rtl/cbf_small.f" -F dv/sim_models.f --error-limit 5 \
+    >"$dir/slang.log" 2>&1; then
+    # The simulator accepts some designs that the language refuses, such as a
+    # constant index past an array's end, so slang judges the build as well
+    result="build error (slang)"
   elif ! make -s --no-print-directory BUILD="$dir" JOBS="$make_jobs" RTL_SMALL="$dir/rtl/cbf_small.f" \
     "$dir/small/$test/Vtb_$test" >"$dir/make.log" 2>&1; then
     result="build error"
