@@ -443,13 +443,7 @@ module tb_acq_ring;
     end
     if (sched_state == SCHED_DISCARD_DONE && !discard_done) fail("discard not reported");
 
-    alloc_valid = 1'b0;
-    complete_valid = 1'b0;
-    move_valid = 1'b0;
-    look_valid = 1'b0;
-    claim_valid = 1'b0;
-    free_valid = 1'b0;
-    discard_valid = 1'b0;
+    quiet_inputs();
 
     drive_capture();
     drive_scheduler();
@@ -572,7 +566,7 @@ module tb_acq_ring;
     cap_planned = epoch_min + rand_below(epoch_span);
   endtask
 
-  // Directed steps after a core reset: every input idle unless set, then one clock
+  // Every input idle; directed steps then set what they drive
   task automatic quiet_inputs();
     alloc_valid = 1'b0;
     complete_valid = 1'b0;
