@@ -308,6 +308,8 @@ class Bench {
   void build_reset();
   void build_perf();
   void build_throughput(int k, bool alternate);
+  cbf::EnsembleParams directed_params();
+  Acq& add_directed(int* seq, long* time, const cbf::EnsembleParams& p, const char* name);
   int build_cause(int cause);
   int build_hold();
   int build_drained();
@@ -749,21 +751,32 @@ void Bench::build_reset() {
 
 void Bench::build_perf() { build_throughput(4 * 4096, false); }
 
-// One single-angle ensemble whose every band needs rows and produces output, set up
-// so that the array waits for the given cause
-int Bench::build_cause(int cause) {
-  add_epoch_end(0, 0);
-  int seq = 0;
-  long time = 20;
+// The directed phases' single-angle ensemble, whose every band needs rows and
+// produces output
+cbf::EnsembleParams Bench::directed_params() {
   cbf::EnsembleParams p = make_params(1, 0.34, 64);
   p.first_row = 0;
   p.t0 = 0;
   p.row_count = 64;
   if (!legal(p)) error("directed descriptor rejected");
-  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "directed cause");
-  int i = int(items_.size()) - 1;
-  Acq& q = acqs_[items_[i].acq[0]];
+  return p;
+}
+
+// Adds one such ensemble with a short acquisition and returns that acquisition
+Acq& Bench::add_directed(int* seq, long* time, const cbf::EnsembleParams& p, const char* name) {
+  add_ensemble(1, seq, time, p, 50, 100, 0.0, 4096, name);
+  Acq& q = acqs_[items_.back().acq[0]];
   q.duration = 10;
+  return q;
+}
+
+// One directed ensemble, set up so that the array waits for the given cause
+int Bench::build_cause(int cause) {
+  add_epoch_end(0, 0);
+  int seq = 0;
+  long time = 20;
+  Acq& q = add_directed(&seq, &time, directed_params(), "directed cause");
+  int i = int(items_.size()) - 1;
   latency_ = kShortLatency;
   if (cause == kPerfStarved) q.duration = int(2 * kCauseWait);
   if (cause == kPerfStallRows) latency_ = int(2 * kCauseWait);
@@ -783,15 +796,9 @@ int Bench::build_drained() {
   add_epoch_end(0, 0);
   int seq = 0;
   long time = 20;
-  cbf::EnsembleParams p = make_params(1, 0.34, 64);
-  p.first_row = 0;
-  p.t0 = 0;
-  p.row_count = 64;
-  if (!legal(p)) error("directed descriptor rejected");
-  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "first");
-  acqs_[items_.back().acq[0]].duration = 10;
-  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "after the rest");
-  acqs_[items_.back().acq[0]].duration = 10;
+  cbf::EnsembleParams p = directed_params();
+  add_directed(&seq, &time, p, "first");
+  add_directed(&seq, &time, p, "after the rest");
   items_.back().ticket_at = 2 * kCauseWait;
   latency_ = kShortLatency;
   add_epoch_end(1, seq);
@@ -805,13 +812,8 @@ int Bench::build_hold() {
   add_epoch_end(0, 0);
   int seq = 0;
   long time = 20;
-  cbf::EnsembleParams p = make_params(1, 0.34, 64);
-  p.first_row = 0;
-  p.t0 = 0;
-  p.row_count = 64;
-  if (!legal(p)) error("directed descriptor rejected");
-  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 4096, "held");
-  acqs_[items_.back().acq[0]].duration = 10;
+  cbf::EnsembleParams p = directed_params();
+  add_directed(&seq, &time, p, "held");
   latency_ = kShortLatency;
   hold_until_ = kCauseWait;
   hold_random_ = true;
