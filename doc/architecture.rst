@@ -577,6 +577,15 @@ later row that finds it full stops the acquisition with a drop mark. Lost starts
 drop marks and epoch ends are held in registers and pushed on their own as soon as
 there is room, so they never wait for a later row.
 
+The equalizer forms the two pair sums in its first stage and the three products in
+its second. The 29-bit sum of the products and the rounding constant is added in
+halves split at bit 24 (``STAGE_ADD_W``), as two partial sums (the center and inner
+products, and the outer product with the rounding constant). The third stage adds
+their low halves, the fourth adds the two low results and forms the partial sums'
+high parts, and the fifth adds those high parts, every add taking the carry
+registered below it. The fifth stage also saturates. That needs only the sum's bits
+23 to 28, which all agree when the result fits a sample, so it takes no compare.
+
 Each entry carries, in this order, a drop mark for the open acquisition, a count of
 lost starts, at most one row, and an epoch end. The capture writer works them off in
 that order, and the core side numbers the starts of each epoch from the same fields.

@@ -54,6 +54,8 @@ module cbf_capture_frame
   localparam int CENTER_PROD_W = X_W + COEF_W;
   localparam int PAIR_PROD_W = PAIR_SUM_W + COEF_W;
   localparam int SUM_W = PAIR_PROD_W + 1;
+  localparam int SUM_LO_W = STAGE_ADD_W;
+  localparam int SUM_HI_W = SUM_W - SUM_LO_W;
   localparam int EQ_ROUND = 1 << (COEF_FRAC - 1);
   localparam int SHIFTED_W = SUM_W - COEF_FRAC;
   localparam int TAPS = 5;
@@ -61,14 +63,18 @@ module cbf_capture_frame
   localparam int POP_W = POP_LEVELS + 1;
   localparam len_t LENGTH_RESET = len_t'(2560);
   localparam coef_t EQ_UNITY = coef_t'(1 << COEF_FRAC);
-  localparam logic signed [SHIFTED_W-1:0] SAMPLE_MAX = (1 <<< (SAMPLE_W - 1)) - 1;
-  localparam logic signed [SHIFTED_W-1:0] SAMPLE_MIN = -(1 <<< (SAMPLE_W - 1));
+  localparam sample_t SAMPLE_MAX = sample_t'((1 <<< (SAMPLE_W - 1)) - 1);
+  localparam sample_t SAMPLE_MIN = sample_t'(-(1 <<< (SAMPLE_W - 1)));
 
   typedef logic signed [X_W-1:0] x_t;
   typedef logic signed [PAIR_SUM_W-1:0] pair_sum_t;
   typedef logic signed [CENTER_PROD_W-1:0] center_prod_t;
   typedef logic signed [PAIR_PROD_W-1:0] pair_prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [SUM_LO_W-1:0] sum_lo_t;
+  typedef logic [SUM_LO_W:0] sum_carry_t;
+  typedef logic [SUM_HI_W-1:0] sum_hi_t;
+  typedef logic [SUM_LO_W-1:COEF_FRAC] sum_kept_t;
   typedef logic signed [SHIFTED_W-1:0] shifted_t;
 
   // Sample slot in the tap line
@@ -112,8 +118,8 @@ module cbf_capture_frame
   logic         [       SEQ_W-1:0] starts_gray_r;
   x_t           [NUM_CHANNELS-1:0] x_new;
 
-  x_t           [NUM_CHANNELS-1:0] tap_x_r         [TAPS];
-  slot_t                           tap_r           [TAPS];
+  x_t           [NUM_CHANNELS-1:0] tap_x_r          [TAPS];
+  slot_t                           tap_r            [TAPS];
   logic                            gate_next1;
   logic                            gate_next2;
   logic                            gate_prev1;
@@ -125,9 +131,26 @@ module cbf_capture_frame
   center_prod_t [NUM_CHANNELS-1:0] e2_center_r;
   pair_prod_t   [NUM_CHANNELS-1:0] e2_inner_r;
   pair_prod_t   [NUM_CHANNELS-1:0] e2_outer_r;
-  sum_t         [NUM_CHANNELS-1:0] e3_near_r;
-  sum_t         [NUM_CHANNELS-1:0] e3_outer_r;
-  sum_t         [NUM_CHANNELS-1:0] e4_sum_r;
+  sum_lo_t      [NUM_CHANNELS-1:0] e3_near_lo_r;
+  logic         [NUM_CHANNELS-1:0] e3_near_carry_r;
+  sum_hi_t      [NUM_CHANNELS-1:0] e3_center_hi_r;
+  sum_hi_t      [NUM_CHANNELS-1:0] e3_inner_hi_r;
+  sum_lo_t      [NUM_CHANNELS-1:0] e3_outer_lo_r;
+  logic         [NUM_CHANNELS-1:0] e3_outer_carry_r;
+  sum_hi_t      [NUM_CHANNELS-1:0] e3_outer_hi_r;
+  sum_kept_t    [NUM_CHANNELS-1:0] e4_sum_lo_r;
+  logic         [NUM_CHANNELS-1:0] e4_sum_carry_r;
+  sum_hi_t      [NUM_CHANNELS-1:0] e4_near_hi_r;
+  sum_hi_t      [NUM_CHANNELS-1:0] e4_outer_hi_r;
+  sum_t         [NUM_CHANNELS-1:0] center_ext;
+  sum_t         [NUM_CHANNELS-1:0] inner_ext;
+  sum_t         [NUM_CHANNELS-1:0] outer_ext;
+  sum_carry_t   [NUM_CHANNELS-1:0] near_low;
+  sum_carry_t   [NUM_CHANNELS-1:0] outer_low;
+  // Bits below the rounding point only carry into the kept ones
+  /* verilator lint_off UNUSEDSIGNAL */
+  sum_carry_t   [NUM_CHANNELS-1:0] sum_low;
+  /* verilator lint_on UNUSEDSIGNAL */
   shifted_t     [NUM_CHANNELS-1:0] shifted;
   sample_t      [NUM_CHANNELS-1:0] e5_y_r;
   logic         [NUM_CHANNELS-1:0] e5_sat_r;
@@ -307,31 +330,62 @@ module cbf_capture_frame
     end
   end
 
-  // Equalizer: two sums, the rounding constant riding on the outer pair
-  always_ff @(posedge i_clk) begin
+  // Equalizer: sums in 24-bit halves
+  // The three products and the rounding constant are added as two sums of two over
+  // three stages. A stage adds either the low 24 bits of a sum or the 5-bit high parts
+  // with the carry registered below them, to keep to one 24-bit add per stage.
+  always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      e3_near_r[c]  <= sum_t'(e2_center_r[c]) + sum_t'(e2_inner_r[c]);
-      e3_outer_r[c] <= sum_t'(e2_outer_r[c]) + sum_t'(EQ_ROUND);
-      e4_sum_r[c]   <= e3_near_r[c] + e3_outer_r[c];
+      center_ext[c] = sum_t'(e2_center_r[c]);
+      inner_ext[c]  = sum_t'(e2_inner_r[c]);
+      outer_ext[c]  = sum_t'(e2_outer_r[c]);
+      near_low[c]   = {1'b0, center_ext[c][SUM_LO_W-1:0]} + {1'b0, inner_ext[c][SUM_LO_W-1:0]};
+      outer_low[c]  = {1'b0, outer_ext[c][SUM_LO_W-1:0]} + (SUM_LO_W + 1)'(EQ_ROUND);
+      sum_low[c]    = {1'b0, e3_near_lo_r[c]} + {1'b0, e3_outer_lo_r[c]};
     end
   end
 
-  // Shift and saturate
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) shifted[c] = shifted_t'(e4_sum_r[c] >>> COEF_FRAC);
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      e3_near_lo_r[c]     <= near_low[c][SUM_LO_W-1:0];
+      e3_near_carry_r[c]  <= near_low[c][SUM_LO_W];
+      e3_center_hi_r[c]   <= center_ext[c][SUM_W-1:SUM_LO_W];
+      e3_inner_hi_r[c]    <= inner_ext[c][SUM_W-1:SUM_LO_W];
+      e3_outer_lo_r[c]    <= outer_low[c][SUM_LO_W-1:0];
+      e3_outer_carry_r[c] <= outer_low[c][SUM_LO_W];
+      e3_outer_hi_r[c]    <= outer_ext[c][SUM_W-1:SUM_LO_W];
+    end
   end
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      if (shifted[c] > SAMPLE_MAX) begin
-        e5_y_r[c]   <= sample_t'(SAMPLE_MAX);
-        e5_sat_r[c] <= 1'b1;
-      end else if (shifted[c] < SAMPLE_MIN) begin
-        e5_y_r[c]   <= sample_t'(SAMPLE_MIN);
-        e5_sat_r[c] <= 1'b1;
-      end else begin
-        e5_y_r[c]   <= sample_t'(shifted[c]);
+      e4_sum_lo_r[c]    <= sum_low[c][SUM_LO_W-1:COEF_FRAC];
+      e4_sum_carry_r[c] <= sum_low[c][SUM_LO_W];
+      e4_near_hi_r[c]   <= e3_center_hi_r[c] + e3_inner_hi_r[c] + sum_hi_t'(e3_near_carry_r[c]);
+      e4_outer_hi_r[c]  <= e3_outer_hi_r[c] + sum_hi_t'(e3_outer_carry_r[c]);
+    end
+  end
+
+  // High part, shift and saturate
+  // The sum always fits SUM_W bits, so the halves wrap exactly as the whole would. The
+  // shifted sum fits a sample when every bit from the sample's sign bit up agrees.
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      shifted[c] = {
+        e4_near_hi_r[c] + e4_outer_hi_r[c] + sum_hi_t'(e4_sum_carry_r[c]), e4_sum_lo_r[c]
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (shifted[c][SHIFTED_W-1:SAMPLE_W-1] == '0 ||
+          shifted[c][SHIFTED_W-1:SAMPLE_W-1] == '1) begin
+        e5_y_r[c]   <= shifted[c][SAMPLE_W-1:0];
         e5_sat_r[c] <= 1'b0;
+      end else begin
+        e5_y_r[c]   <= shifted[c][SHIFTED_W-1] ? SAMPLE_MIN : SAMPLE_MAX;
+        e5_sat_r[c] <= 1'b1;
       end
     end
   end
@@ -467,6 +521,12 @@ module cbf_capture_frame
   assign o_count_valid   = count_valid_r;
   assign o_count_sat     = count_sat_r;
   assign o_count_ignored = count_ignored_r;
+
+  // Widths of the split sums
+  if (SUM_HI_W < 1 || SUM_HI_W > STAGE_ADD_W || COEF_FRAC >= SUM_LO_W ||
+      SHIFTED_W < SAMPLE_W) begin : g_bad_split
+    $error("cbf_capture_frame: the equalizer sum does not split at STAGE_ADD_W");
+  end
 
   // Write rules
   a_push_room :
