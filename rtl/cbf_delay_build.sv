@@ -459,12 +459,15 @@ module cbf_delay_build
     dsq_r <= dsq_next;
   end
 
+  // r^2 takes 24 bits and DSQ above its 14 low bits takes 20, so X needs one 24-bit add
+  // whose carry is its top bit
   for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_root
+    logic [RSQ_W:0] x_high;
+
+    assign x_high = {1'b0, rsq_r[j]} + (RSQ_W + 1)'(dsq_r[DSQ_W-1:RSQ_SHIFT]);
+
     always_ff @(posedge i_clk) begin
-      x_r[j] <= {
-        (RXSQ_W - RSQ_SHIFT)'(rsq_r[j]) + (RXSQ_W - RSQ_SHIFT)'(dsq_r[DSQ_W-1:RSQ_SHIFT]),
-        dsq_r[RSQ_SHIFT-1:0]
-      };
+      x_r[j] <= {(RXSQ_W - RSQ_SHIFT)'(x_high), dsq_r[RSQ_SHIFT-1:0]};
     end
 
     cbf_delay_sqrt u_sqrt (
@@ -483,6 +486,12 @@ module cbf_delay_build
   assign o_rx_last = rx_tag_r[SQRT_LATENCY-1].last;
 
   assign o_idle = !busy_r;
+
+  // Operand widths of the square root add
+  if (RSQ_W > STAGE_ADD_W || DSQ_W - RSQ_SHIFT > RSQ_W ||
+      RSQ_W + 1 > RXSQ_W - RSQ_SHIFT) begin : g_bad_operand
+    $error("cbf_delay_build: the square root operand takes more than one STAGE_ADD_W add");
+  end
 
   // A band starts only when the builder is idle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
