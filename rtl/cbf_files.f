@@ -21,6 +21,7 @@ cbf_capture_frame.sv
 cbf_capture.sv
 cbf_window_ctrl.sv
 cbf_acq_ring.sv
+cbf_counter_split.sv
 cbf_regs.sv
 cbf_out_buf.sv
 cbf_out.sv
