@@ -9,7 +9,7 @@ module cbf_counter_split
   import cbf_pkg::*;
 #(
     parameter  int WIDTH  = 32,
-    parameter  int LOW_W  = 16,
+    parameter  int LOW_W  = COUNTER_LOW_W,
     parameter  int INC_W  = 1,
     localparam int HIGH_W = WIDTH - LOW_W
 ) (
@@ -75,7 +75,9 @@ module cbf_counter_split
 
   // A carry is left only by an add that wrapped the low half
   a_carry_from_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r |-> low_r < LOW_W'($past(i_inc)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r |-> {1'b0, low_r} < (LOW_W + 1)'($past(
+      i_inc
+  )))
   else $error("carry without a wrap of the low half");
 
 endmodule

@@ -79,17 +79,6 @@ module cbf_desc_record
     REC_WAIT
   } rec_state_e;
 
-  // Free-running cycle count for the record's cycle field
-  cycle_t now_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r <= '0;
-    end else begin
-      now_r <= now_r + 1'b1;
-    end
-  end
-
   // Open ensembles
   active_count_t                                  active_r;
   tag_t                                           next_tag_r;
@@ -100,7 +89,7 @@ module cbf_desc_record
   logic          [MAX_ACTIVE-1:0][MAX_ANGLES-1:0] done_dropped_r;
   logic          [MAX_ACTIVE-1:0]                 img_error_r;
   sat_sum_t      [MAX_ACTIVE-1:0]                 sat_r;
-  cycle_t        [MAX_ACTIVE-1:0]                 start_r;
+  cycle_t        [MAX_ACTIVE-1:0]                 elapsed;
 
   active_t                                        open_slot;
   active_t                                        oldest_slot;
@@ -157,13 +146,28 @@ module cbf_desc_record
 
   always_ff @(posedge i_clk) begin
     if (i_open_valid) begin
-      info_r[open_slot]  <= i_open_info;
-      start_r[open_slot] <= now_r;
+      info_r[open_slot] <= i_open_info;
     end
     if (i_done_valid) begin
       done_status_r[done_slot]  <= i_done.status;
       done_dropped_r[done_slot] <= i_done.dropped;
     end
+  end
+
+  // Cycles since each slot's ticket. The open loads 1, so the count in a cycle is the
+  // number of cycles since the one of the open.
+  for (genvar s = 0; s < MAX_ACTIVE; s++) begin : g_elapsed
+    cbf_counter_split #(
+        .WIDTH(CYCLE_W),
+        .LOW_W(COUNTER_LOW_W),
+        .INC_W(1)
+    ) u_elapsed (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(i_open_valid && open_slot == active_t'(s)),
+        .i_inc  (1'b1),
+        .o_value(elapsed[s])
+    );
   end
 
   // Saturated pixels by tag
@@ -244,7 +248,7 @@ module cbf_desc_record
   // Kind and bank of an ensemble are read at its done, not at its record
   ens_info_t  oldest;
   /* verilator lint_on UNUSEDSIGNAL */
-  word_t      ensemble_r;
+  word_t      ensemble;
   beat_t      rec_data_r;
   addr_t      rec_addr_r;
 
@@ -252,6 +256,19 @@ module cbf_desc_record
   assign oldest_ready = active_r != '0 && done_r[oldest_slot] && i_tag_idle[oldest_tag_r];
   assign retire = state_r == REC_WAIT && i_rec_resp_valid;
   assign record_error = retire && i_rec_resp_error;
+
+  // Ensemble number, one step per record response
+  cbf_counter_split #(
+      .WIDTH(WORD_W),
+      .LOW_W(COUNTER_LOW_W),
+      .INC_W(1)
+  ) u_ensemble (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_inc  (retire),
+      .o_value(ensemble)
+  );
 
   always_comb begin
     if (oldest.own_status_valid) begin
@@ -268,7 +285,6 @@ module cbf_desc_record
     if (!i_rst_n) begin
       state_r    <= REC_IDLE;
       cpl_head_r <= '0;
-      ensemble_r <= '0;
     end else begin
       case (state_r)
         REC_IDLE: begin
@@ -283,8 +299,7 @@ module cbf_desc_record
         end
         REC_WAIT: begin
           if (i_rec_resp_valid) begin
-            state_r    <= REC_IDLE;
-            ensemble_r <= ensemble_r + 1'b1;
+            state_r <= REC_IDLE;
             if (!i_rec_resp_error) begin
               cpl_head_r <= head_next;
             end
@@ -304,10 +319,10 @@ module cbf_desc_record
         done_dropped_r[oldest_slot],
         word_t'({status, oldest.seq0}),
         word_t'({oldest.num_angles, oldest.epoch, oldest.desc_index}),
-        ensemble_r
+        ensemble
       });
       rec_data_r[WORD_USER*WORD_W+:WORD_W] <= oldest.user;
-      rec_data_r[WORD_CYCLES*WORD_W+:WORD_W] <= now_r - start_r[oldest_slot];
+      rec_data_r[WORD_CYCLES*WORD_W+:WORD_W] <= elapsed[oldest_slot];
     end
   end
 

@@ -146,6 +146,9 @@ package cbf_pkg;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
 
+  // Counters wider than STAGE_ADD_W are split here, with the carry registered
+  localparam int COUNTER_LOW_W = 16;
+
   // Compound role of a (tile, angle) pass
   typedef enum logic [1:0] {
     ROLE_FIRST  = 2'd0,  // write the tree sum

@@ -240,7 +240,7 @@ module cbf_regs
 
   initial begin
     if (EPOCH_W < STATUS_EPOCH_W) $error("EPOCH_W must be at least 8");
-    if (COUNT_W > COUNTER_W) $error("COUNT_W must not exceed 32");
+    if (COUNT_W > COUNTER_LOW_W) $error("COUNT_W must not exceed 16");
     if (FREE_W > ACQ_FREE_MIN_LSB) $error("the free count must fit below FREE_MIN");
   end
 
@@ -311,7 +311,7 @@ module cbf_regs
   // Counters
   logic                                                          perf_enable_r;
   logic        [                           5:0]                  perf_causes;
-  counter_t    [              NUM_COUNTERS-1:0]                  counter_r;
+  counter_t    [              NUM_COUNTERS-1:0]                  counter_value;
   counter_t    [        COUNTER_READ_WORDS-1:0]                  counter_words;
   count_t      [              NUM_COUNTERS-1:0]                  counter_inc;
   logic        [                APB_DATA_W-1:0]                  status_value;
@@ -636,7 +636,7 @@ module cbf_regs
   // Read views padded to a power of two
   always_comb begin
     counter_words                   = '0;
-    counter_words[NUM_COUNTERS-1:0] = counter_r;
+    counter_words[NUM_COUNTERS-1:0] = counter_value;
     mask_words                      = '0;
     mask_words[NUM_CHANNELS-1:0]    = mask_r;
     eq_words                        = '0;
@@ -714,32 +714,42 @@ module cbf_regs
 
   // Increments of more than one come late in the cycle from other units, so they are
   // registered ahead of their add and reach the count one cycle later. A single event
-  // only selects the count plus one, which keeps the cycle accounting exact.
+  // adds its own bit, which keeps the cycle accounting exact.
   for (genvar k = 0; k < NUM_COUNTERS; k++) begin : g_counter
     if (WIDE_INCREMENT[k]) begin : g_wide
       count_t inc_r;
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          inc_r        <= '0;
-          counter_r[k] <= '0;
+          inc_r <= '0;
         end else begin
-          inc_r        <= counter_inc[k];
-          counter_r[k] <= counter_r[k] + counter_t'(inc_r);
+          inc_r <= counter_inc[k];
         end
       end
+
+      cbf_counter_split #(
+          .WIDTH(COUNTER_W),
+          .LOW_W(COUNTER_LOW_W),
+          .INC_W(COUNT_W)
+      ) u_counter (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_clear(1'b0),
+          .i_inc  (inc_r),
+          .o_value(counter_value[k])
+      );
     end else begin : g_event
-      counter_t plus_one;
-
-      assign plus_one = counter_r[k] + 1'b1;
-
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          counter_r[k] <= '0;
-        end else if (counter_inc[k][0]) begin
-          counter_r[k] <= plus_one;
-        end
-      end
+      cbf_counter_split #(
+          .WIDTH(COUNTER_W),
+          .LOW_W(COUNTER_LOW_W),
+          .INC_W(1)
+      ) u_counter (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_clear(1'b0),
+          .i_inc  (counter_inc[k][0]),
+          .o_value(counter_value[k])
+      );
     end
   end
 
