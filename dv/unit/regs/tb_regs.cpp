@@ -36,6 +36,13 @@ constexpr int kCntOutSat = 7;
 constexpr int kWideCounters[] = {kCntDropRing, kCntDropFifo, kCntDiscarded,
                                  kCntIgnored,  kCntCaptureSat, kCntOutSat};
 constexpr uint32_t kCountMask = 0xFFFFu;
+// A counter keeps its low 16 bits apart from the rest, with the carry between them
+// registered. Reads are counted by their setup cycle's distance from the cycle of the
+// add that carries, when no other carry of that counter is as near.
+constexpr uint32_t kLowHalf = 0xFFFFu;
+constexpr int kCarryFirst = -2;
+constexpr int kCarryLast = 3;
+constexpr int kCarryPhases = kCarryLast - kCarryFirst + 1;
 constexpr int kNumCoefs = CBF_INTERP_SETS * CBF_INTERP_TAPS;
 constexpr uint32_t kAcqLengthReset = 2560;
 constexpr uint32_t kSlots = CBF_NUM_SLOTS;
@@ -256,6 +263,17 @@ struct Checker {
   uint32_t eq[3] = {1024, 0, 0};
   uint32_t interp[kNumCoefs] = {};
   uint32_t counter[kNumCounters] = {};
+  // Carries into the high half and reads of each counter, kept until every carry
+  // near a read is known; reads by distance, for event and for wide counters, and
+  // reads near the carry from 0x0000_FFFF to 0x0001_0000
+  struct Carry {
+    long cycle;
+    bool first;
+  };
+  std::vector<Carry> carries[kNumCounters];
+  std::vector<long> carry_window_reads[kNumCounters];
+  long carry_reads[2][kCarryPhases] = {};
+  long first_carry_reads = 0;
   // Increments of the wide counters taken in the previous cycle
   uint32_t wide_inc[kNumCounters] = {};
   // PERF_CYCLES and the causes count one cycle behind CTRL.ENABLE
@@ -308,6 +326,10 @@ struct Checker {
     eq[1] = eq[2] = 0;
     std::fill(std::begin(interp), std::end(interp), 0u);
     std::fill(std::begin(counter), std::end(counter), 0u);
+    for (int k = 0; k < kNumCounters; k++) {
+      carries[k].clear();
+      carry_window_reads[k].clear();
+    }
     std::fill(std::begin(wide_inc), std::end(wide_inc), 0u);
     perf_enable = 0;
     frozen_since = -1;
@@ -363,6 +385,35 @@ struct Checker {
     }
     cover[kCovCauseSplit]++;
     std::fill(std::begin(split_cycle), std::end(split_cycle), -1L);
+  }
+
+  // Reads whose nearby carries are all known by the end of this cycle
+  void count_carry_reads(int k) {
+    std::vector<long>& reads = carry_window_reads[k];
+    std::vector<Carry>& near = carries[k];
+    size_t kept = 0;
+    for (long setup_cycle : reads) {
+      if (setup_cycle - kCarryFirst > cycle) {
+        reads[kept++] = setup_cycle;
+        continue;
+      }
+      int found = 0;
+      const Carry* only = nullptr;
+      for (const Carry& carry : near) {
+        long distance = setup_cycle - carry.cycle;
+        if (distance >= kCarryFirst && distance <= kCarryLast) {
+          found++;
+          only = &carry;
+        }
+      }
+      if (found != 1) continue;
+      carry_reads[is_wide(k) ? 1 : 0][setup_cycle - only->cycle - kCarryFirst]++;
+      if (only->first) first_carry_reads++;
+    }
+    reads.resize(kept);
+    near.erase(std::remove_if(near.begin(), near.end(),
+                              [this](const Carry& carry) { return carry.cycle < cycle - 16; }),
+               near.end());
   }
 
   static int counter_index(uint32_t a) {
@@ -635,6 +686,7 @@ struct Checker {
     if (!ready) cover[kCovFirstCycleAfterReset]++;
     int k = counter_index(a);
     if (!c.pwrite && k >= 0 && increment(k, c) != 0) cover[kCovIncrementRead]++;
+    if (!c.pwrite && k >= 0) carry_window_reads[k].push_back(cycle);
     if (!c.pwrite && a == CBF_REG_ACQ_FREE) {
       uint32_t shown = CBF_FIELD_GET(pending.data, CBF_ACQ_FREE);
       uint32_t low = CBF_FIELD_GET(pending.data, CBF_ACQ_FREE_MIN);
@@ -799,9 +851,14 @@ struct Checker {
     for (int k : kCauseCounters) causes += c.inc[k] != 0 ? 1 : 0;
     if (causes != 1) error("testbench drove %d busy and idle causes in one cycle", causes);
     for (int k = 0; k < kNumCounters; k++) {
-      uint32_t next = counter[k] + increment(k, c);
+      uint32_t added = increment(k, c);
+      uint32_t next = counter[k] + added;
       if (next < counter[k]) cover[kCovWrap]++;
+      if ((counter[k] & kLowHalf) + (added & kLowHalf) > kLowHalf) {
+        carries[k].push_back(Carry{cycle, counter[k] == kLowHalf && next == kLowHalf + 1});
+      }
       counter[k] = next;
+      count_carry_reads(k);
     }
     for (int k : kWideCounters) wide_inc[k] = c.inc[k];
     perf_enable = enable_now;
@@ -990,6 +1047,18 @@ int regs_finish() {
     std::printf("  %-48s %ld\n", kCoverName[k], g.cover[k]);
     if (g.cover[k] == 0) g.error("nothing covered for: %s", kCoverName[k]);
   }
+  const char* const kinds[2] = {"event", "wide"};
+  for (int kind = 0; kind < 2; kind++) {
+    for (int p = 0; p < kCarryPhases; p++) {
+      char name[64];
+      std::snprintf(name, sizeof name, "%s counter reads %+d cycles from a carry", kinds[kind],
+                    p + kCarryFirst);
+      std::printf("  %-48s %ld\n", name, g.carry_reads[kind][p]);
+      if (g.carry_reads[kind][p] == 0) g.error("nothing covered for: %s", name);
+    }
+  }
+  std::printf("  %-48s %ld\n", "reads near the carry to 0x0001_0000", g.first_carry_reads);
+  if (g.first_carry_reads == 0) g.error("nothing covered for: reads near the carry to 0x0001_0000");
   for (const std::string& w : g.block->take_warnings()) {
     std::printf("  block model: %s\n", w.c_str());
   }

@@ -32,6 +32,12 @@ module tb_regs;
   localparam int NUM_CAUSES = 6;
   localparam int CAUSE_INDEX[NUM_CAUSES] = '{11, 12, 14, 16, 15, 17};
 
+  // Event counters that the testbench alone drives, and counters that take a count
+  // on a port of their own
+  localparam int RAMP_COUNTERS = 5;
+  localparam int RAMP_COUNTER[RAMP_COUNTERS] = '{0, 3, 8, 9, 13};
+  localparam int WIDE_COUNTER[3] = '{1, 2, 7};
+
   // Register model and checker
   import "DPI-C" function void regs_init(
     input int num_channels,
@@ -84,7 +90,17 @@ module tb_regs;
     int          gap;         // idle cycles before the setup phase
     int          setup_inc;   // counter incremented in the setup cycle, or -1
     int          access_irq;  // interrupt events forced in the access cycle, or -1
+    int          near_inc;    // counter given near_amount near_offset cycles from setup, or -1
+    logic [15:0] near_amount;
+    int          near_offset;
   } xfer_t;
+
+  // An increment placed at a given clock edge of the driver
+  typedef struct {
+    longint      edge_index;
+    int          counter;
+    logic [15:0] amount;
+  } placed_inc_t;
 
   logic                                     clk;
   logic                                     rst_n;
@@ -215,6 +231,10 @@ module tb_regs;
   bit    empty_discards;
   int    free_percent;
   int    take_percent;
+  int    ramp_left;
+  logic  [NUM_COUNTERS-1:0] ramp_mask;
+  placed_inc_t placed[$];
+  longint edge_index;
 
   // Driver state
   typedef enum {
@@ -325,6 +345,10 @@ module tb_regs;
         cur      = queue.pop_front();
         gap_left = cur.gap;
         stage    = STAGE_GAP;
+        if (cur.near_inc >= 0) begin
+          placed.push_back('{edge_index + longint'(cur.gap + cur.near_offset), cur.near_inc,
+                             cur.near_amount});
+        end
       end
       if (stage == STAGE_GAP && gap_left == 0) begin
         psel    <= 1'b1;
@@ -360,6 +384,21 @@ module tb_regs;
         pstrb   <= 4'($urandom);
       end
     end
+
+    // Ramps and placed increments override the events drawn above
+    if (ramp_left > 0) begin
+      for (int k = 0; k < NUM_COUNTERS; k++) begin
+        if (ramp_mask[k]) count_inc[k] <= COUNT_W'(1);
+      end
+      ramp_left--;
+    end
+    foreach (placed[i]) begin
+      if (placed[i].edge_index == edge_index) count_inc[placed[i].counter] <= placed[i].amount;
+    end
+    for (int i = placed.size() - 1; i >= 0; i--) begin
+      if (placed[i].edge_index <= edge_index) placed.delete(i);
+    end
+    edge_index++;
   end
   /* verilator lint_on BLKSEQ */
 
@@ -488,6 +527,9 @@ module tb_regs;
     t.gap        = gap;
     t.setup_inc  = -1;
     t.access_irq = -1;
+    t.near_inc   = -1;
+    t.near_amount = '0;
+    t.near_offset = 0;
     return t;
   endfunction
 
@@ -508,6 +550,17 @@ module tb_regs;
     reset_request = cycles;
     @(posedge clk);
     while (reset_left > 0) @(posedge clk);
+  endtask
+
+  // A read with the carrying increment placed offset cycles from its setup, then
+  // three reads back to back
+  task automatic carry_reads(int addr, int counter, logic [15:0] amount, int offset);
+    xfer_t t = make(1'b0, addr, 0, 'hF, 4);
+    t.near_inc = counter;
+    t.near_amount = amount;
+    t.near_offset = offset;
+    queue.push_back(t);
+    repeat (3) rd(addr);
   endtask
 
   // Coefficient k of the table in tap order, and a reserved word past a phase's taps
@@ -605,10 +658,14 @@ module tb_regs;
   // Test sequence
   initial begin
     int counter_addr[NUM_COUNTERS];
+    logic [31:0] wide_total[3];
     int values[$];
     xfer_t t;
 
     reset_request = 0;
+    ramp_left = 0;
+    ramp_mask = '0;
+    edge_index = 0;
     hold_mode = HOLD_OFF;
     hold_left = 0;
     drop_percent = 0;
@@ -883,6 +940,41 @@ module tb_regs;
       random_transfers(1500, (round < 3) ? 0 : 4);
       drain();
     end
+
+    // Reads around the carry from the low half of a counter into its high half. After
+    // a reset five event counters step together to 0x0000_FFFF, and each then takes
+    // its carrying event at another distance from a read of it, followed by reads
+    // back to back. The counters that take a count are brought to a low half of
+    // 0xFFFF and then carried by one, or by a larger count, at every distance.
+    events_on = 1'b0;
+    reset_now(4);
+    wide_total = '{default: '0};
+    ramp_mask = '0;
+    foreach (RAMP_COUNTER[j]) ramp_mask[RAMP_COUNTER[j]] = 1'b1;
+    ramp_left = 'hFFFF;
+    while (ramp_left > 0) begin
+      rd(counter_addr[RAMP_COUNTER[$urandom_range(RAMP_COUNTERS - 1)]], $urandom_range(200));
+      drain();
+    end
+    drain();
+    foreach (RAMP_COUNTER[j]) carry_reads(counter_addr[RAMP_COUNTER[j]], RAMP_COUNTER[j], 1, j - 2);
+    drain();
+    foreach (WIDE_COUNTER[j]) begin
+      for (int offset = -4; offset <= 2; offset++) begin
+        automatic logic [15:0] carry_amount = (offset % 2 == 0) ? 16'd1 : 16'($urandom_range(1, 'hFFFF));
+        automatic logic [15:0] low_half = 16'(wide_total[j]);
+        t = make(1'b0, counter_addr[WIDE_COUNTER[j]], 0, 'hF, 4);
+        t.near_inc = WIDE_COUNTER[j];
+        t.near_amount = 16'hFFFF - low_half;
+        t.near_offset = -4;
+        queue.push_back(t);
+        wide_total[j] += 32'(16'hFFFF - low_half);
+        carry_reads(counter_addr[WIDE_COUNTER[j]], WIDE_COUNTER[j], carry_amount, offset);
+        wide_total[j] += 32'(carry_amount);
+        drain();
+      end
+    end
+    events_on = 1'b1;
 
     // Counters that take a count run past 2^32
     wrap_mode = 1'b1;
