@@ -30,7 +30,7 @@ Units
      - ``cbf_desc*``
      - descriptor fetch, checks, the two configuration banks, completion records
    * - registers
-     - ``cbf_regs``
+     - ``cbf_regs``, ``cbf_counter_split``
      - APB4 register file, shadows, counters, interrupt, the ring's low-water mark
    * - memory ports
      - ``cbf_axi_*``
@@ -703,6 +703,23 @@ Because the pointer moves on every start, sequence number ``s`` of an epoch alwa
 sits ``s`` slots after the epoch's first, and the scheduler finds a slot by
 arithmetic from its cursor. A claim wins over a discard of the same slot in one
 cycle.
+
+Counters (``cbf_counter_split``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every counter wider than 24 bits (``STAGE_ADD_W``) is a ``cbf_counter_split``: the
+18 counters of the register file, and the ensemble number and the four cycle counts
+of the completion records. The low 16 bits (``COUNTER_LOW_W``) take the increment,
+which may be as wide as the low half, and register the carry. The high half adds that
+carry one cycle later. The view ``o_value`` adds the pending carry to the high half
+with the incrementer that updates it, so it is the exact count in every cycle and
+the counters read as they did when they added in one stage. A clear loads the
+increment of its own cycle.
+
+We avoid a 32-bit subtraction for the record's cycle field. Instead of taking the
+difference of a free-running count and its value at the ticket, each of the four
+ensemble slots has its own counter, which the ticket loads with 1 and which counts
+every cycle. The record takes the count of its slot as it stands.
 
 Control interfaces
 ~~~~~~~~~~~~~~~~~~

@@ -748,6 +748,12 @@ before the add, so a read whose access phase is in the cycle after the event sti
 returns the count before it. ``IRQ_STATUS.DROP`` and ``IRQ_STATUS.DISCARD`` can
 therefore lead their counters by one cycle.
 
+Each counter is kept as two 16-bit halves with the carry between them registered,
+but a read never sees the halves apart, so these rules hold in every cycle around a
+carry. For example, if ``CNT_CAPTURED`` holds 0x0000_FFFF and takes an acquisition in
+cycle ``w``, a read with its setup phase in cycle ``w`` returns 0x0000_FFFF and one
+set up in cycle ``w + 1`` or later returns 0x0001_0000.
+
 ``ACQ_FREE`` follows the ring two cycles late. Let ``N(t)`` be the number of free
 slots at the start of core cycle ``t``, so that a slot taken or freed in cycle ``t``
 counts first in ``N(t + 1)``. A read with its setup phase in cycle ``s`` (and so its

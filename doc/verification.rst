@@ -291,8 +291,11 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - both
      - directed and random APB traffic, events and resets against a register model,
        the reserved coefficient words, the performance counters summing to
-       ``PERF_CYCLES`` when stopped, and ``ACQ_FREE`` against a free count that moves
-       every cycle, with reads back to back and core resets
+       ``PERF_CYCLES`` when stopped, ``ACQ_FREE`` against a free count that moves
+       every cycle, with reads back to back and core resets, and counter reads set up
+       from 2 cycles before to 3 cycles after a carry out of the low half, for event
+       counters and for counters that take a count, among them the carry from
+       0x0000_FFFF to 0x0001_0000
    * - ``sched``
      - both
      - the scheduler and acquisition ring with the testbench as descriptor engine,
