@@ -52,13 +52,13 @@ module cbf_counter_split
   // The view is the count: zero out of reset, then the last view plus the last
   // increment, or the increment alone after a clear
   a_view_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(!i_rst_n) |-> o_value == '0)
+  assert property (@(posedge i_clk) !i_rst_n || $past(i_rst_n) || o_value == '0)
   else $error("counter view not zero after reset");
 
   a_view_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
       i_rst_n && !i_clear
-  ) |-> o_value == $past(
+  ) || o_value == $past(
       o_value
   ) + WIDTH'($past(
       i_inc
@@ -66,16 +66,16 @@ module cbf_counter_split
   else $error("counter view is not the last view plus its increment");
 
   a_view_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
       i_rst_n && i_clear
-  ) |-> o_value == WIDTH'($past(
+  ) || o_value == WIDTH'($past(
       i_inc
   )))
   else $error("counter view after a clear is not the increment");
 
   // A carry is left only by an add that wrapped the low half
   a_carry_from_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r |-> {1'b0, low_r} < (LOW_W + 1)'($past(
+  assert property (@(posedge i_clk) !i_rst_n || !carry_r || {1'b0, low_r} < (LOW_W + 1)'($past(
       i_inc
   )))
   else $error("carry without a wrap of the low half");
