@@ -712,9 +712,10 @@ Every counter wider than 24 bits (``STAGE_ADD_W``) is a ``cbf_counter_split``: t
 of the completion records. The low 16 bits (``COUNTER_LOW_W``) take the increment,
 which may be as wide as the low half, and register the carry. The high half adds that
 carry one cycle later. The view ``o_value`` adds the pending carry to the high half
-with the incrementer that updates it, so it is the exact count in every cycle and
-the counters read as they did when they added in one stage. A clear loads the
-increment of its own cycle.
+with the incrementer that updates it, so it is the exact count in every cycle and a
+read sees no lag from the split. A clear loads the increment of its own cycle.
+``make formal`` proves the view equal to a plain 32-bit counter with a 16-bit
+increment and a clear.
 
 We avoid a 32-bit subtraction for the record's cycle field. Instead of taking the
 difference of a free-running count and its value at the ticket, each of the four
