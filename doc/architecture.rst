@@ -772,3 +772,17 @@ once its ``done`` has arrived and every image write response of its tag is back,
 in ensemble order, and it sends the saturation counts of each tag into the record.
 Tags are handed out in order modulo ``2^TAG_W``, and at most four ensembles are
 between ticket and record.
+
+The engine keeps to one add of at most 24 bits (``STAGE_ADD_W``) per stage, as the
+datapath does. A descriptor or record address is the 40-bit ring base plus the
+entry's offset, and we add it in two halves: the low 24 bits with their carry in
+one cycle and the high 16 bits in the next. A descriptor read therefore goes to the
+image port two cycles after the engine decides to fetch, and a record waits one
+cycle in ``REC_ADDR`` before it is offered. The band-span check works on each angle
+in eight stages. The rounded ``|S|`` comes from one increment
+(``|S| = ~A + !R`` for a negative ``S``, where ``A`` is the floored product and
+``R`` its round bit), split into 15-bit halves. The cosine span takes ``2^23 - 1``
+on its way through the same two stages, so that the sum of the two spans, added as
+23 low bits and a carry into the high bits, gives each angle's rows already rounded
+up. ``TX_ROWS`` is then the largest of these, because rounding up keeps the order of
+the sums.

@@ -89,6 +89,10 @@ module cbf_desc
 
   localparam int DESC_SHIFT = $clog2(DESC_BEATS * AXI_DATA_W / 8);
 
+  // Read address add, split so no stage holds more than a 24-bit add
+  localparam int ADDR_LO_W = STAGE_ADD_W;
+  localparam int ADDR_HI_W = AXI_ADDR_W - ADDR_LO_W;
+
   // Descriptor ring and the stage
   ring_t                  head_r;
   ord_t                   taken_r;
@@ -122,17 +126,28 @@ module cbf_desc
   assign head_next = (head_r + 1'b1 == i_desc_size) ? '0 : head_r + 1'b1;
   assign desc_halt = verdict_valid && (verdict_read_error || !verdict_count_ok);
 
+  // Read address halves
+  logic                  rd_form_r;
+  addr_t                 rd_offset;
+  logic  [  ADDR_LO_W:0] rd_addr_lo_r;
+  logic  [ADDR_HI_W-1:0] rd_base_hi_r;
+  logic  [ADDR_HI_W-1:0] rd_offset_hi_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r        <= '0;
       taken_r       <= '0;
       stage_busy_r  <= 1'b0;
       stage_valid_r <= 1'b0;
+      rd_form_r     <= 1'b0;
       rd_valid_r    <= 1'b0;
     end else begin
+      rd_form_r <= fetch;
       if (fetch) begin
-        rd_valid_r   <= 1'b1;
         stage_busy_r <= 1'b1;
+      end
+      if (rd_form_r) begin
+        rd_valid_r <= 1'b1;
       end else if (rd_take) begin
         rd_valid_r <= 1'b0;
       end
@@ -151,11 +166,23 @@ module cbf_desc
     end
   end
 
+  // The read address takes the cycle after the fetch for its high half
+  assign rd_offset = addr_t'(head_r) << DESC_SHIFT;
+
   always_ff @(posedge i_clk) begin
     if (fetch) begin
-      rd_addr_r     <= i_desc_base + (addr_t'(head_r) << DESC_SHIFT);
-      stage_ord_r   <= taken_r;
+      rd_addr_lo_r <= (ADDR_LO_W + 1)'(i_desc_base[ADDR_LO_W-1:0])
+          + (ADDR_LO_W + 1)'(rd_offset[ADDR_LO_W-1:0]);
+      rd_base_hi_r <= i_desc_base[AXI_ADDR_W-1:ADDR_LO_W];
+      rd_offset_hi_r <= rd_offset[AXI_ADDR_W-1:ADDR_LO_W];
+      stage_ord_r <= taken_r;
       stage_index_r <= head_r;
+    end
+    if (rd_form_r) begin
+      rd_addr_r <= {
+        rd_base_hi_r + rd_offset_hi_r + ADDR_HI_W'(rd_addr_lo_r[ADDR_LO_W]),
+        rd_addr_lo_r[ADDR_LO_W-1:0]
+      };
     end
   end
 
@@ -359,7 +386,7 @@ module cbf_desc
 
   a_verdict_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   verdict_valid |-> stage_busy_r && !stage_valid_r && !rd_valid_r)
+                   verdict_valid |-> stage_busy_r && !stage_valid_r && !rd_form_r && !rd_valid_r)
   else $error("descriptor verdict with no descriptor being read");
 
   a_take_staged :
@@ -368,7 +395,7 @@ module cbf_desc
 
   a_beats_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rd_beat_valid |-> stage_busy_r && !stage_valid_r && !rd_valid_r)
+                   i_rd_beat_valid |-> stage_busy_r && !stage_valid_r && !rd_form_r && !rd_valid_r)
   else $error("descriptor beat with no read outstanding");
 
 endmodule

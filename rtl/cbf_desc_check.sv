@@ -3,9 +3,10 @@
 // The eight beats of a descriptor are parsed into the staging register as they
 // arrive, with the field and angle checks done per beat. After the last beat the
 // used angles pass one per cycle through the band-span pipeline (the k * sin
-// product, rounding, magnitude, the two spans and their maximum), and the bound on
-// K follows from TX_ROWS in three more stages. The verdict is one pulse; the
-// staged fields hold until the next descriptor's first beat.
+// product, rounded magnitude, the two spans, the rows of their sum and the maximum),
+// and the bound on K follows from TX_ROWS in two more stages. Every add wider than
+// STAGE_ADD_W is split over two stages. The verdict is one pulse; the staged fields
+// hold until the next descriptor's first beat.
 module cbf_desc_check
   import cbf_pkg::*;
   import cbf_desc_pkg::*;
@@ -41,7 +42,11 @@ module cbf_desc_check
   localparam int SPART_W = SROUND_W + CHANNEL_W;
   localparam int CPART_W = TRIG_W + DEPTH_W + 1;
   localparam int TXS_W = SPART_W + 1;
-  localparam int ROWS_W = SPART_W - TX_FRAC + 1;
+  localparam int ROWS_W = TXS_W - TX_FRAC;
+  localparam int SLOPE_LO_W = SROUND_W / 2;
+  localparam int SLOPE_HI_W = SROUND_W - SLOPE_LO_W;
+  localparam int CPART_HI_W = CPART_W + 1 - TX_FRAC;
+  localparam int SPART_HI_W = SPART_W - TX_FRAC;
   localparam int ROOM_W = $clog2(SPAN_LIMIT + 1);
   localparam int BOUND_W = ROOM_W + FNUM_W;
   localparam int KLIM_W = BOUND_W + K_BOUND_SHIFT;
@@ -51,6 +56,7 @@ module cbf_desc_check
   localparam trig_t COS_MAX = trig_t'(1 << ANGLE_FRAC);
   localparam trig_t SIN_MAX = trig_t'(1 << (ANGLE_FRAC - 1));
   localparam trig_t SIN_MIN = -trig_t'(1 << (ANGLE_FRAC - 1));
+  localparam logic [TX_FRAC-1:0] TX_ROUND_UP = '1;
 
   // Header field positions, word and low bit
   localparam int W_COUNT = 0;
@@ -67,9 +73,10 @@ module cbf_desc_check
   localparam int BASE_ALIGN_W = 12;
   localparam int ROW_ALIGN_W = 3;
 
-  // Pipeline of the span check: select, product, round, magnitude, scale, sum, maximum
-  localparam int SPAN_STAGES = 7;
-  localparam int FINISH_STAGES = 4;
+  // Pipeline of the span check: select, product, magnitude low and high, scale, sum
+  // low, rows, maximum
+  localparam int SPAN_STAGES = 8;
+  localparam int FINISH_STAGES = 3;
 
   typedef logic [WORD_W-1:0] word_t;
   typedef word_t [BEAT_WORDS-1:0] beat_words_t;
@@ -246,53 +253,86 @@ module cbf_desc_check
     cpart_r <= CPART_W'(sel_cos_r) * CPART_W'(NUM_DEPTHS - 1);
   end
 
-  // Stage 3: S = (k sin + 2^10) >>> 11
-  logic signed [SROUND_W-1:0] slope_r;
-  logic signed [ CPART_W-1:0] cpart_3_r;
+  // Stage 3: |S| with S = (k sin + 2^10) >>> 11, low half. With A = k sin >>> 11 and
+  // the round bit R, a negative S gives |S| = ~A + !R, so one increment serves both
+  // signs. A is -1 and R is 1 only for S = 0.
+  logic signed [       SROUND_W-1:0] slope_floor;
+  logic                              slope_round;
+  logic                              slope_neg;
+  logic        [       SROUND_W-1:0] slope_flip;
+  logic        [       SLOPE_LO_W:0] abs_lo_r;
+  logic        [     SLOPE_HI_W-1:0] abs_hi_r;
+  logic signed [CPART_W-TX_FRAC-1:0] cpart_hi_3_r;
+  logic        [          TX_FRAC:0] cpart_lo_3_r;
+
+  assign slope_floor = SROUND_W'(prod_r >>> ROUND_SHIFT);
+  assign slope_round = prod_r[ROUND_SHIFT-1];
+  assign slope_neg   = slope_floor[SROUND_W-1] && !(slope_floor == '1 && slope_round);
+  assign slope_flip  = slope_floor ^ {SROUND_W{slope_neg}};
 
   always_ff @(posedge i_clk) begin
-    slope_r   <= SROUND_W'(prod_r >>> ROUND_SHIFT) + SROUND_W'(prod_r[ROUND_SHIFT-1]);
-    cpart_3_r <= cpart_r;
+    abs_lo_r <= (SLOPE_LO_W + 1)'(slope_flip[SLOPE_LO_W-1:0])
+        + (SLOPE_LO_W + 1)'(slope_round ^ slope_neg);
+    abs_hi_r <= slope_flip[SROUND_W-1:SLOPE_LO_W];
+    cpart_lo_3_r <= (TX_FRAC + 1)'(cpart_r[TX_FRAC-1:0]) + (TX_FRAC + 1)'(TX_ROUND_UP);
+    cpart_hi_3_r <= cpart_r[CPART_W-1:TX_FRAC];
   end
 
-  // Stage 4: |S|
-  logic [SROUND_W-1:0] slope_abs_r;
-  logic signed [CPART_W-1:0] cpart_4_r;
+  // Stage 4: |S|, high half. The cosine span takes 2^23 - 1 here, so that the rows
+  // of stage 7 come out rounded up.
+  logic        [SROUND_W-1:0] slope_abs_r;
+  logic signed [   CPART_W:0] cpart_4_r;
 
   always_ff @(posedge i_clk) begin
-    slope_abs_r <= slope_r[SROUND_W-1] ? -slope_r : slope_r;
-    cpart_4_r   <= cpart_3_r;
+    slope_abs_r <= {abs_hi_r + SLOPE_HI_W'(abs_lo_r[SLOPE_LO_W]), abs_lo_r[SLOPE_LO_W-1:0]};
+    cpart_4_r <= {
+      CPART_HI_W'(cpart_hi_3_r) + CPART_HI_W'(cpart_lo_3_r[TX_FRAC]), cpart_lo_3_r[TX_FRAC-1:0]
+    };
   end
 
   // Stage 5: column span of the slope
   logic [SPART_W-1:0] spart_r;
-  logic signed [CPART_W-1:0] cpart_5_r;
+  logic signed [CPART_W:0] cpart_5_r;
 
   always_ff @(posedge i_clk) begin
     spart_r   <= SPART_W'(slope_abs_r) * SPART_W'(NUM_CHANNELS - 1);
     cpart_5_r <= cpart_4_r;
   end
 
-  // Stage 6: TXS of the angle
-  logic signed [TXS_W-1:0] txs_r;
+  // Stage 6: TXS of the angle, low bits
+  logic        [     TX_FRAC:0] txs_lo_r;
+  logic        [SPART_HI_W-1:0] spart_hi_r;
+  logic signed [CPART_HI_W-1:0] cpart_hi_r;
 
   always_ff @(posedge i_clk) begin
-    txs_r <= $signed({1'b0, spart_r}) + TXS_W'(cpart_5_r);
+    txs_lo_r   <= (TX_FRAC + 1)'(spart_r[TX_FRAC-1:0]) + (TX_FRAC + 1)'(cpart_5_r[TX_FRAC-1:0]);
+    spart_hi_r <= spart_r[SPART_W-1:TX_FRAC];
+    cpart_hi_r <= cpart_5_r[CPART_W:TX_FRAC];
   end
 
-  // Stage 7: maximum over the used angles
-  logic [SPART_W-1:0] max_r;
+  // Stage 7: the angle's rows, ceil(TXS / 2^23)
+  logic signed [ROWS_W-1:0] rows_r;
+
+  always_ff @(posedge i_clk) begin
+    rows_r <= $signed(ROWS_W'(spart_hi_r)) + ROWS_W'(cpart_hi_r) + ROWS_W'(txs_lo_r[TX_FRAC]);
+  end
+
+  // Stage 8: TX_ROWS, the maximum over the used angles. The rows of the maximum TXS
+  // are the maximum of the rows, because rounding up keeps the order.
+  logic [ROWS_W-1:0] tx_rows_r;
+  logic              rows_above;
+
+  assign rows_above = (ROWS_W + 1)'(rows_r) > $signed({1'b0, tx_rows_r});
 
   always_ff @(posedge i_clk) begin
     if (state_r == CHECK_IDLE) begin
-      max_r <= '0;
-    end else if (span_valid_r[SPAN_STAGES-2] && txs_r > $signed({1'b0, max_r})) begin
-      max_r <= SPART_W'(txs_r);
+      tx_rows_r <= '0;
+    end else if (span_valid_r[SPAN_STAGES-2] && rows_above) begin
+      tx_rows_r <= unsigned'(rows_r);
     end
   end
 
-  // Finish 1: TX_ROWS = ceil(max / 2^23), and the used angles' code checks
-  logic [ROWS_W-1:0] tx_rows_r;
+  // Used angles' code checks
   logic [MAX_ANGLES-1:0] used;
   logic trig_ok_all_r;
 
@@ -303,11 +343,10 @@ module cbf_desc_check
   end
 
   always_ff @(posedge i_clk) begin
-    tx_rows_r     <= ROWS_W'(max_r >> TX_FRAC) + ROWS_W'(max_r[TX_FRAC-1:0] != '0);
     trig_ok_all_r <= (trig_ok_r | ~used) == '1;
   end
 
-  // Finish 2: fit and room
+  // Finish 1: fit and room
   logic room_fit_r;
   logic [ROOM_W-1:0] room_r;
 
@@ -316,18 +355,18 @@ module cbf_desc_check
     room_r     <= ROOM_W'(SPAN_LIMIT) - ROOM_W'(tx_rows_r);
   end
 
-  // Finish 3: (496 - TX_ROWS) * FNUM
+  // Finish 2: (496 - TX_ROWS) * FNUM
   logic [BOUND_W-1:0] bound_r;
-  logic room_fit_3_r;
+  logic room_fit_2_r;
 
   always_ff @(posedge i_clk) begin
     bound_r      <= BOUND_W'(room_r) * BOUND_W'(desc_r.fnum);
-    room_fit_3_r <= room_fit_r;
+    room_fit_2_r <= room_fit_r;
   end
 
-  // Finish 4: verdict
+  // Finish 3: verdict
   logic span_ok;
-  assign span_ok = room_fit_3_r && KLIM_W'(desc_r.k) <= {bound_r, K_BOUND_SHIFT'(0)};
+  assign span_ok = room_fit_2_r && KLIM_W'(desc_r.k) <= {bound_r, K_BOUND_SHIFT'(0)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

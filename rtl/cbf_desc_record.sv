@@ -65,6 +65,8 @@ module cbf_desc_record
 );
 
   localparam int RECORD_SHIFT = $clog2(RECORD_BYTES);
+  localparam int ADDR_LO_W = STAGE_ADD_W;
+  localparam int ADDR_HI_W = AXI_ADDR_W - ADDR_LO_W;
   localparam int WORD_CYCLES = 5;
   localparam int WORD_USER = 6;
 
@@ -75,6 +77,7 @@ module cbf_desc_record
 
   typedef enum logic [1:0] {
     REC_IDLE,
+    REC_ADDR,
     REC_SEND,
     REC_WAIT
   } rec_state_e;
@@ -273,8 +276,11 @@ module cbf_desc_record
       case (state_r)
         REC_IDLE: begin
           if (oldest_ready) begin
-            state_r <= REC_SEND;
+            state_r <= REC_ADDR;
           end
+        end
+        REC_ADDR: begin
+          state_r <= REC_SEND;
         end
         REC_SEND: begin
           if (i_rec_ready) begin
@@ -295,10 +301,30 @@ module cbf_desc_record
     end
   end
 
+  // The entry's address is added in two halves, the high one in REC_ADDR
+  addr_t rec_offset;
+  logic [ADDR_LO_W:0] rec_addr_lo_r;
+  logic [ADDR_HI_W-1:0] rec_base_hi_r;
+  logic [ADDR_HI_W-1:0] rec_offset_hi_r;
+
+  assign rec_offset = addr_t'(cpl_head_r) << RECORD_SHIFT;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == REC_ADDR) begin
+      rec_addr_r <= {
+        rec_base_hi_r + rec_offset_hi_r + ADDR_HI_W'(rec_addr_lo_r[ADDR_LO_W]),
+        rec_addr_lo_r[ADDR_LO_W-1:0]
+      };
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == REC_IDLE) begin
       status_r <= status;
-      rec_addr_r <= i_cpl_base + (addr_t'(cpl_head_r) << RECORD_SHIFT);
+      rec_addr_lo_r <= (ADDR_LO_W + 1)'(i_cpl_base[ADDR_LO_W-1:0])
+          + (ADDR_LO_W + 1)'(rec_offset[ADDR_LO_W-1:0]);
+      rec_base_hi_r <= i_cpl_base[AXI_ADDR_W-1:ADDR_LO_W];
+      rec_offset_hi_r <= rec_offset[AXI_ADDR_W-1:ADDR_LO_W];
       rec_data_r <= beat_t'({
         word_t'(sat_r[oldest_slot]),
         done_dropped_r[oldest_slot],
