@@ -759,12 +759,15 @@ and issuing the ensemble, drops its image writes in the output stage, waits for 
 outstanding reads, frees its slots and reports ``done`` with the cause.
 
 A ticket that has been looked up still waits for acceptance while the descriptor
-engine holds tickets. The engine holds them while it is halted, and already in the
-cycle in which a failed record response arrives from the image port, two cycles
+engine holds tickets. The engine holds them while it is halted, and already from
+the cycle after a failed record response's handshake on the image port, two cycles
 before its halted state is set, so no ensemble starts once a halt is due. Without
 the hold, a ticket offered before the halt would be accepted as soon as its last
 acquisition landed, because the valid/ready rule does not let the engine withdraw
-it. ``ENS_EPOCH`` tickets pass the hold.
+it. ``ENS_EPOCH`` tickets pass the hold. The scheduler acts on the hold in the
+cycle it sees it, so the hold leaves the engine straight from a flop. To set that
+flop in time, the image port hands the record response over in the cycle of its
+handshake, and the engine registers it for its record logic beside the hold.
 
 The descriptor engine owns both configuration banks. It rewrites a bank only after
 the ``done`` of the last ensemble that used it. It writes the record of an ensemble

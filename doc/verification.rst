@@ -276,8 +276,9 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
        and maximum error
    * - ``desc``
      - both
-     - descriptor engine and image port: checks, banks, epochs, record order and a
-       completion ring that fills up
+     - descriptor engine and image port: checks, banks, epochs, record order, a
+       completion ring that fills up, and the ticket hold from the cycle after a
+       failed record response's handshake until ``HALTED``
    * - ``interp_slice``
      - both
      - every slice and depth against the model's delay, filter and apodization

@@ -284,18 +284,20 @@ module cbf_axi_img
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_rec_resp_valid  <= 1'b0;
       o_img_error_valid <= 1'b0;
     end else begin
-      o_rec_resp_valid  <= b_take && b_record;
       o_img_error_valid <= b_take && !b_record && b_error;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_rec_resp_error <= b_error;
-    o_img_error_tag  <= b_tag;
+    o_img_error_tag <= b_tag;
   end
+
+  // The engine registers a record's response itself, so that its ticket hold can
+  // leave it from a flop in the cycle after the handshake
+  assign o_rec_resp_valid = b_take && b_record;
+  assign o_rec_resp_error = b_error;
 
   // Image bursts outstanding per tag
   wq_count_t [NUM_TAGS-1:0] tag_count_r;

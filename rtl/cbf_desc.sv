@@ -292,8 +292,23 @@ module cbf_desc
       .o_ticket         (o_ticket)
   );
 
-  // Ensembles and records
+  // Ensembles and records. The image port passes the record response on from its
+  // handshake, and we register it here beside the ticket hold.
   logic record_error;
+  logic rec_resp_valid_r;
+  logic rec_resp_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_resp_valid_r <= 1'b0;
+    end else begin
+      rec_resp_valid_r <= i_rec_resp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_resp_error_r <= i_rec_resp_error;
+  end
 
   cbf_desc_record u_record (
       .i_clk            (i_clk),
@@ -326,8 +341,8 @@ module cbf_desc
       .i_rec_ready      (i_rec_ready),
       .o_rec_addr       (o_rec_addr),
       .o_rec_data       (o_rec_data),
-      .i_rec_resp_valid (i_rec_resp_valid),
-      .i_rec_resp_error (i_rec_resp_error),
+      .i_rec_resp_valid (rec_resp_valid_r),
+      .i_rec_resp_error (rec_resp_error_r),
       .o_record_error   (record_error),
       .o_irq_record     (o_irq_record),
       .o_irq_error      (o_irq_error),
@@ -338,8 +353,13 @@ module cbf_desc
   // Halt; the latest halt sets the cause, and RESUME loses to a halt in its cycle
   logic [HALT_CAUSE_W-1:0] halt_cause_r;
   logic                    halt_event;
+  logic                    halted_nxt;
+  logic                    rec_failed;
+  logic                    ticket_hold_r;
 
   assign halt_event = desc_halt || record_error;
+  assign halted_nxt = halt_event || (halted_r && !i_resume);
+  assign rec_failed = rec_resp_valid_r && rec_resp_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -347,24 +367,32 @@ module cbf_desc
       halt_cause_r <= '0;
       o_irq_halt   <= 1'b0;
     end else begin
+      halted_r   <= halted_nxt;
       o_irq_halt <= halt_event;
       if (halt_event) begin
-        halted_r     <= 1'b1;
         halt_cause_r <= (desc_halt && !verdict_read_error) ? HALT_BAD_COUNT : HALT_BUS_ERROR;
       end else if (i_resume) begin
-        halted_r     <= 1'b0;
         halt_cause_r <= '0;
       end
+    end
+  end
+
+  // Tickets are held from the cycle after a failed record response's handshake at
+  // the image port, two cycles ahead of HALTED, so that no ensemble starts after
+  // that response. The hold leaves this unit from a flop because the scheduler
+  // decides on it in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ticket_hold_r <= 1'b0;
+    end else begin
+      ticket_hold_r <= halted_nxt || rec_failed || (i_rec_resp_valid && i_rec_resp_error);
     end
   end
 
   assign o_halted      = halted_r;
   assign o_halt_cause  = halt_cause_r;
   assign admit_staged  = admit && !halted_r;
-
-  // Tickets are held from the cycle after a failed record response reaches the port,
-  // two cycles ahead of HALTED, so that no ensemble starts after that response
-  assign o_ticket_hold = halted_r || record_error || (i_rec_resp_valid && i_rec_resp_error);
+  assign o_ticket_hold = ticket_hold_r;
 
   // Saturated pixels counted as they are reported
   always_ff @(posedge i_clk) begin

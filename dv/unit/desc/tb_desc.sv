@@ -396,8 +396,10 @@ module tb_desc;
   end
   /* verilator lint_on BLKSEQ */
 
-  // Tickets are held whenever halted, and from the cycle a failed record response arrives
+  // Tickets are held whenever halted, and from the cycle after a failed record response's
+  // handshake on the image port until HALTED is set two cycles later
   assert property (@(posedge clk) disable iff (!rst_n) halted |-> ticket_hold);
-  assert property (@(posedge clk) disable iff (!rst_n) rec_resp_valid && rec_resp_error |-> ticket_hold);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rec_resp_valid && rec_resp_error |=> ticket_hold ##1 ticket_hold ##1 halted);
 
 endmodule
