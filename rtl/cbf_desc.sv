@@ -89,6 +89,10 @@ module cbf_desc
 
   localparam int DESC_SHIFT = $clog2(DESC_BEATS * AXI_DATA_W / 8);
 
+  // Read address add, split so no stage holds more than a 24-bit add
+  localparam int ADDR_LO_W = STAGE_ADD_W;
+  localparam int ADDR_HI_W = AXI_ADDR_W - ADDR_LO_W;
+
   // Descriptor ring and the stage
   ring_t                  head_r;
   ord_t                   taken_r;
@@ -122,17 +126,28 @@ module cbf_desc
   assign head_next = (head_r + 1'b1 == i_desc_size) ? '0 : head_r + 1'b1;
   assign desc_halt = verdict_valid && (verdict_read_error || !verdict_count_ok);
 
+  // Read address halves
+  logic                  rd_form_r;
+  addr_t                 rd_offset;
+  logic  [  ADDR_LO_W:0] rd_addr_lo_r;
+  logic  [ADDR_HI_W-1:0] rd_base_hi_r;
+  logic  [ADDR_HI_W-1:0] rd_offset_hi_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r        <= '0;
       taken_r       <= '0;
       stage_busy_r  <= 1'b0;
       stage_valid_r <= 1'b0;
+      rd_form_r     <= 1'b0;
       rd_valid_r    <= 1'b0;
     end else begin
+      rd_form_r <= fetch;
       if (fetch) begin
-        rd_valid_r   <= 1'b1;
         stage_busy_r <= 1'b1;
+      end
+      if (rd_form_r) begin
+        rd_valid_r <= 1'b1;
       end else if (rd_take) begin
         rd_valid_r <= 1'b0;
       end
@@ -151,11 +166,23 @@ module cbf_desc
     end
   end
 
+  // The read address takes the cycle after the fetch for its high half
+  assign rd_offset = addr_t'(head_r) << DESC_SHIFT;
+
   always_ff @(posedge i_clk) begin
     if (fetch) begin
-      rd_addr_r     <= i_desc_base + (addr_t'(head_r) << DESC_SHIFT);
-      stage_ord_r   <= taken_r;
+      rd_addr_lo_r <= (ADDR_LO_W + 1)'(i_desc_base[ADDR_LO_W-1:0])
+          + (ADDR_LO_W + 1)'(rd_offset[ADDR_LO_W-1:0]);
+      rd_base_hi_r <= i_desc_base[AXI_ADDR_W-1:ADDR_LO_W];
+      rd_offset_hi_r <= rd_offset[AXI_ADDR_W-1:ADDR_LO_W];
+      stage_ord_r <= taken_r;
       stage_index_r <= head_r;
+    end
+    if (rd_form_r) begin
+      rd_addr_r <= {
+        rd_base_hi_r + rd_offset_hi_r + ADDR_HI_W'(rd_addr_lo_r[ADDR_LO_W]),
+        rd_addr_lo_r[ADDR_LO_W-1:0]
+      };
     end
   end
 
@@ -265,8 +292,23 @@ module cbf_desc
       .o_ticket         (o_ticket)
   );
 
-  // Ensembles and records
+  // Ensembles and records. The image port passes the record response on from its
+  // handshake, and we register it here beside the ticket hold.
   logic record_error;
+  logic rec_resp_valid_r;
+  logic rec_resp_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_resp_valid_r <= 1'b0;
+    end else begin
+      rec_resp_valid_r <= i_rec_resp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rec_resp_error_r <= i_rec_resp_error;
+  end
 
   cbf_desc_record u_record (
       .i_clk            (i_clk),
@@ -299,8 +341,8 @@ module cbf_desc
       .i_rec_ready      (i_rec_ready),
       .o_rec_addr       (o_rec_addr),
       .o_rec_data       (o_rec_data),
-      .i_rec_resp_valid (i_rec_resp_valid),
-      .i_rec_resp_error (i_rec_resp_error),
+      .i_rec_resp_valid (rec_resp_valid_r),
+      .i_rec_resp_error (rec_resp_error_r),
       .o_record_error   (record_error),
       .o_irq_record     (o_irq_record),
       .o_irq_error      (o_irq_error),
@@ -311,8 +353,13 @@ module cbf_desc
   // Halt; the latest halt sets the cause, and RESUME loses to a halt in its cycle
   logic [HALT_CAUSE_W-1:0] halt_cause_r;
   logic                    halt_event;
+  logic                    halted_nxt;
+  logic                    rec_failed;
+  logic                    ticket_hold_r;
 
   assign halt_event = desc_halt || record_error;
+  assign halted_nxt = halt_event || (halted_r && !i_resume);
+  assign rec_failed = rec_resp_valid_r && rec_resp_error_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -320,24 +367,32 @@ module cbf_desc
       halt_cause_r <= '0;
       o_irq_halt   <= 1'b0;
     end else begin
+      halted_r   <= halted_nxt;
       o_irq_halt <= halt_event;
       if (halt_event) begin
-        halted_r     <= 1'b1;
         halt_cause_r <= (desc_halt && !verdict_read_error) ? HALT_BAD_COUNT : HALT_BUS_ERROR;
       end else if (i_resume) begin
-        halted_r     <= 1'b0;
         halt_cause_r <= '0;
       end
+    end
+  end
+
+  // Tickets are held from the cycle after a failed record response's handshake at
+  // the image port, two cycles ahead of HALTED, so that no ensemble starts after
+  // that response. The hold leaves this unit from a flop because the scheduler
+  // decides on it in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ticket_hold_r <= 1'b0;
+    end else begin
+      ticket_hold_r <= halted_nxt || rec_failed || (i_rec_resp_valid && i_rec_resp_error);
     end
   end
 
   assign o_halted      = halted_r;
   assign o_halt_cause  = halt_cause_r;
   assign admit_staged  = admit && !halted_r;
-
-  // Tickets are held from the cycle after a failed record response reaches the port,
-  // two cycles ahead of HALTED, so that no ensemble starts after that response
-  assign o_ticket_hold = halted_r || record_error || (i_rec_resp_valid && i_rec_resp_error);
+  assign o_ticket_hold = ticket_hold_r;
 
   // Saturated pixels counted as they are reported
   always_ff @(posedge i_clk) begin
@@ -359,7 +414,7 @@ module cbf_desc
 
   a_verdict_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   verdict_valid |-> stage_busy_r && !stage_valid_r && !rd_valid_r)
+                   verdict_valid |-> stage_busy_r && !stage_valid_r && !rd_form_r && !rd_valid_r)
   else $error("descriptor verdict with no descriptor being read");
 
   a_take_staged :
@@ -368,7 +423,7 @@ module cbf_desc
 
   a_beats_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rd_beat_valid |-> stage_busy_r && !stage_valid_r && !rd_valid_r)
+                   i_rd_beat_valid |-> stage_busy_r && !stage_valid_r && !rd_form_r && !rd_valid_r)
   else $error("descriptor beat with no read outstanding");
 
 endmodule
