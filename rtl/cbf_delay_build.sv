@@ -181,17 +181,19 @@ module cbf_delay_build
   logic signed [TXA_W-1:0] offset_low_r;
   logic signed [TXA_W-1:0] offset_high_r;
   logic [DEPTH_W-1:0] seed_depth;
+  row_t seed_row_r;
 
   // Row set-up
   row_tag_t row_tag_r;
   row_tag_t compare_tag_r;
   row_tag_t half_tag_r;
   row_tag_t recip_tag_r;
-  logic [STEP_W-1:0] row_offset;
+  logic [DEPTH_W-1:0] row_offset;
   row_t row_r;
   logic [HALF_APERTURE:1] compare_r;
   logic [RSQ_W-1:0] row_square_r;
-  half_t half_sum;
+  logic [HALF_APERTURE:1] compare_edge;
+  half_t half_width;
   half_t half_count_r;
   half_t recip_half_r;
   logic [RECIP_W-1:0] recip_r;
@@ -292,6 +294,15 @@ module cbf_delay_build
     end
   end
 
+  // Row of each seed, stepped after its high column
+  always_ff @(posedge i_clk) begin
+    if (step_r == STEP_W'(SEED_STEP - 1)) begin
+      seed_row_r <= first_row_r;
+    end else if (mac_operand_tag.col) begin
+      seed_row_r <= seed_row_r + 1'b1;
+    end
+  end
+
   // Operands
   always_ff @(posedge i_clk) begin
     case (mac_operand_tag.kind)
@@ -306,7 +317,7 @@ module cbf_delay_build
         mac_add_r <= zero_r;
       end
       default: begin
-        mac_a_r   <= MAC_A_W'(first_row_r + row_t'(seed_depth));
+        mac_a_r   <= MAC_A_W'(seed_row_r);
         mac_b_r   <= SLOPE_W'(cos_r);
         mac_add_r <= mac_operand_tag.col ? offset_high_r : offset_low_r;
       end
@@ -351,7 +362,7 @@ module cbf_delay_build
     end else begin
       row_tag_r <= '{
           valid: busy_r && step_r >= STEP_W'(1) && step_r <= STEP_W'(NUM_DEPTHS),
-          depth: DEPTH_W'(row_offset)
+          depth: row_offset
       };
       compare_tag_r <= row_tag_r;
       half_tag_r <= compare_tag_r;
@@ -359,10 +370,10 @@ module cbf_delay_build
     end
   end
 
-  assign row_offset = step_r - STEP_W'(1);
+  assign row_offset = DEPTH_W'(step_r - STEP_W'(1));
 
   always_ff @(posedge i_clk) begin
-    row_r <= first_row_r + row_t'(row_offset);
+    row_r <= (step_r == STEP_W'(1)) ? first_row_r : row_r + 1'b1;
   end
 
   // Aperture compares and r^2
@@ -374,15 +385,19 @@ module cbf_delay_build
   end
 
   // Half-width M
+  // THR never falls as m grows, so the compares met are 1 .. M and M is the position
+  // of the last 1. We encode that edge with one OR per bit instead of counting.
+  assign compare_edge = compare_r & ~(compare_r >> 1);
+
   always_comb begin
-    half_sum = '0;
+    half_width = '0;
     for (int m = 1; m <= HALF_APERTURE; m++) begin
-      half_sum = half_sum + half_t'(compare_r[m]);
+      half_width |= compare_edge[m] ? half_t'(m) : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    half_count_r <= half_sum;
+    half_count_r <= half_width;
     recip_half_r <= half_count_r;
     recip_r <= recip(half_count_r);
   end
@@ -511,5 +526,9 @@ module cbf_delay_build
 
   // The feed ends with the last offset
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_last |-> o_rx_valid);
+
+  // The compares of a row form a thermometer code, so its edge gives the count
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   compare_tag_r.valid |-> ((compare_r >> 1) & ~compare_r) == '0);
 
 endmodule
