@@ -225,6 +225,16 @@ runs. Slice ``e`` reads ring position ``e mod 64``. The ring's rotate enables an
 buffer select each come from one register per group of ``GROUP_CHANNELS`` positions,
 so no flop loads the whole ring.
 
+The half-width ``M`` of a row is decoded rather than counted. ``THR[m]`` never
+falls as ``m`` grows, because it is a ceiling and a clamp of ``m * FK``, so the
+thresholds a row meets are always ``1`` to ``M``. The builder takes ``M`` as the
+position of the last threshold met, with one OR per result bit. Because the setup
+derives ``THR`` without truncating ``m * FK``, this holds for any ``K`` and
+``FNUM``, even codes the descriptor check refuses. It also relies on a bank's tables
+staying unchanged while the bank is in use. An assertion checks on every row that
+the compares form such a code. For example, a row that meets ``THR[1]`` to
+``THR[5]`` gives the compare bits ``0...011111`` and ``M`` = 5.
+
 Channel buffers (``cbf_chbuf``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
