@@ -9,6 +9,12 @@ package cbf_pkg;
 `ifdef CBF_SMALL
   localparam int NUM_CHANNELS = 16;
   localparam int NUM_DEPTHS = 2;
+`elsif CBF_CHANNELS_32
+  localparam int NUM_CHANNELS = 32;
+  localparam int NUM_DEPTHS = 8;
+`elsif CBF_CHANNELS_64
+  localparam int NUM_CHANNELS = 64;
+  localparam int NUM_DEPTHS = 8;
 `else
   localparam int NUM_CHANNELS = 128;
   localparam int NUM_DEPTHS = 8;
