@@ -109,83 +109,147 @@ module cbf_capture_writer
   typedef logic [SLOT_ADDR_W-1:0] slot_addr_t;
   typedef sample_t [BEAT_CHANNELS-1:0] beat_samples_t;
 
+  // Held entry and the entry in use
+  logic                                         entry_held_r;
+  logic                                         held_drop_r;
+  logic          [       SEQ_W-1:0]             held_lost_r;
+  logic                                         held_row_r;
+  logic                                         held_first_r;
+  logic                                         held_last_r;
+  row_t                                         held_index_r;
+  sample_t       [NUM_CHANNELS-1:0]             held_data_r;
+  logic                                         held_epoch_end_r;
+  logic          [       SEQ_W-1:0]             held_seq_r;
+  logic                                         entry_valid;
+  logic                                         entry_drop;
+  logic          [       SEQ_W-1:0]             entry_lost;
+  logic                                         entry_row;
+  logic                                         entry_first;
+  logic                                         entry_last;
+  row_t                                         entry_index;
+  sample_t       [NUM_CHANNELS-1:0]             entry_data;
+  logic                                         entry_epoch_end;
+  logic          [       SEQ_W-1:0]             entry_seq;
+
   // Entry progress
-  logic                                       drop_done_r;
-  logic          [     SEQ_W-1:0]             lost_done_r;
-  logic                                       start_done_r;
-  logic                                       row_done_r;
-  logic          [ROW_BEAT_W-1:0]             beat_r;
-  logic                                       need_drop;
-  logic                                       need_lost;
-  logic                                       need_start;
-  logic                                       need_row;
-  op_e                                        op;
-  logic                                       pop;
+  logic                                         drop_done_r;
+  logic          [       SEQ_W-1:0]             lost_done_r;
+  logic                                         start_done_r;
+  logic                                         row_done_r;
+  logic          [  ROW_BEAT_W-1:0]             beat_r;
+  logic                                         need_drop;
+  logic                                         need_lost;
+  logic                                         need_start;
+  logic                                         need_row;
+  op_e                                          op;
+  logic                                         pop;
 
   // Epochs and arming
-  logic          [   EPOCH_W-1:0]             epoch_r;
-  logic          [     SEQ_W-1:0]             seq_r;
-  logic                                       arm_seen_r;
-  logic                                       arm_pend_r;
-  logic                                       synth_due;
+  logic          [     EPOCH_W-1:0]             epoch_r;
+  logic          [       SEQ_W-1:0]             seq_r;
+  logic                                         arm_seen_r;
+  logic                                         arm_pend_r;
+  logic                                         synth_due;
 
   // Allocation in flight
-  logic                                       alloc_valid_r;
-  logic                                       alloc_lost_r;
-  logic          [   EPOCH_W-1:0]             alloc_epoch_r;
-  logic          [     SEQ_W-1:0]             alloc_seq_r;
-  logic                                       answer_grant;
-  logic                                       answer_drop;
+  logic                                         alloc_valid_r;
+  logic                                         alloc_lost_r;
+  logic          [     EPOCH_W-1:0]             alloc_epoch_r;
+  logic          [       SEQ_W-1:0]             alloc_seq_r;
+  logic                                         answer_grant;
+  logic                                         answer_drop;
 
   // Open acquisition
-  logic                                       acq_open_r;
-  logic                                       acq_grant_r;
-  track_t                                     acq_track_r;
-  slot_addr_t                                 acq_slot_addr_r;
-  len_t                                       acq_rows_r;
-  len_t                                       acq_rows_inc;
-  logic                                       row_final;
-  logic                                       row_commits;
-  logic                                       beat_ok;
-  logic                                       beat_write;
-  logic                                       commit;
-  logic                                       end_by_row;
-  logic                                       end_by_drop;
-  beat_samples_t [ ROW_BEATS-1:0]             row_beats;
-  beat_samples_t                              beat_data;
-  addr_t                                      commit_addr;
-  logic          [ AXI_LEN_W-1:0]             commit_len;
-  logic                                       beat_room;
-  logic                                       commit_ready;
+  logic                                         acq_open_r;
+  logic                                         acq_grant_r;
+  track_t                                       acq_track_r;
+  slot_addr_t                                   acq_slot_addr_r;
+  len_t                                         acq_rows_r;
+  len_t                                         acq_rows_inc;
+  logic                                         row_final;
+  logic                                         row_commits;
+  logic                                         beat_ok;
+  logic                                         beat_write;
+  logic                                         commit;
+  logic                                         end_by_row;
+  logic                                         end_by_drop;
+  beat_samples_t [   ROW_BEATS-1:0]             row_beats;
+  beat_samples_t                                beat_data;
+  addr_t                                        commit_addr;
+  logic          [   AXI_LEN_W-1:0]             commit_len;
+  logic                                         beat_room;
+  logic                                         commit_ready;
 
   // Trackers
-  logic          [  TRACKERS-1:0]             trk_ended_r;
-  logic          [  TRACKERS-1:0]             trk_dropped_r;
-  logic          [  TRACKERS-1:0]             trk_error_r;
-  logic          [  TRACKERS-1:0][SLOT_W-1:0] trk_slot_r;
-  len_t          [  TRACKERS-1:0]             trk_length_r;
-  logic          [  TRACKERS-1:0][PEND_W-1:0] trk_pend_r;
-  track_t                                     trk_wr_r;
-  track_t                                     trk_rd_r;
-  logic          [     TRACK_W:0]             trk_count_r;
-  logic                                       trk_room;
-  logic                                       head_done;
-  logic                                       resp_valid;
-  track_t                                     resp_tag;
-  logic                                       resp_error;
-  logic                                       drop_fifo;
+  logic          [    TRACKERS-1:0]             trk_ended_r;
+  logic          [    TRACKERS-1:0]             trk_dropped_r;
+  logic          [    TRACKERS-1:0]             trk_error_r;
+  logic          [    TRACKERS-1:0][SLOT_W-1:0] trk_slot_r;
+  len_t          [    TRACKERS-1:0]             trk_length_r;
+  logic          [    TRACKERS-1:0][PEND_W-1:0] trk_pend_r;
+  track_t                                       trk_wr_r;
+  track_t                                       trk_rd_r;
+  logic          [       TRACK_W:0]             trk_count_r;
+  logic                                         trk_room;
+  logic                                         head_done;
+  logic                                         resp_valid;
+  track_t                                       resp_tag;
+  logic                                         resp_error;
+  logic                                         drop_fifo;
+
+  // Entry skid register
+  // The ready toward capture comes straight from a register, because capture fans it
+  // out to every bit of its entry register and its FIFO read. An entry offered while
+  // the register is empty and not taken in that cycle is held here, and the held copy
+  // is served first, so entries reach the steps below in the same cycles as without it.
+  assign o_entry_ready = !entry_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_held_r <= 1'b0;
+    end else if (entry_held_r) begin
+      entry_held_r <= !pop;
+    end else begin
+      entry_held_r <= i_entry_valid && !pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!entry_held_r) begin
+      held_drop_r      <= i_entry_drop;
+      held_lost_r      <= i_entry_lost;
+      held_row_r       <= i_entry_row;
+      held_first_r     <= i_entry_first;
+      held_last_r      <= i_entry_last;
+      held_index_r     <= i_entry_index;
+      held_data_r      <= i_entry_data;
+      held_epoch_end_r <= i_entry_epoch_end;
+      held_seq_r       <= i_entry_seq;
+    end
+  end
+
+  assign entry_valid = entry_held_r || i_entry_valid;
+  assign entry_drop = entry_held_r ? held_drop_r : i_entry_drop;
+  assign entry_lost = entry_held_r ? held_lost_r : i_entry_lost;
+  assign entry_row = entry_held_r ? held_row_r : i_entry_row;
+  assign entry_first = entry_held_r ? held_first_r : i_entry_first;
+  assign entry_last = entry_held_r ? held_last_r : i_entry_last;
+  assign entry_index = entry_held_r ? held_index_r : i_entry_index;
+  assign entry_data = entry_held_r ? held_data_r : i_entry_data;
+  assign entry_epoch_end = entry_held_r ? held_epoch_end_r : i_entry_epoch_end;
+  assign entry_seq = entry_held_r ? held_seq_r : i_entry_seq;
 
   // Entry progress and step choice
-  assign need_drop   = i_entry_drop && !drop_done_r;
-  assign need_lost   = lost_done_r != i_entry_lost;
-  assign need_start  = i_entry_row && i_entry_first && !start_done_r;
-  assign need_row    = i_entry_row && !row_done_r;
-  assign synth_due   = !arm_seen_r && (i_epoch_start || arm_pend_r);
-  assign trk_room    = trk_count_r != (TRACK_W + 1)'(TRACKERS);
+  assign need_drop = entry_drop && !drop_done_r;
+  assign need_lost = lost_done_r != entry_lost;
+  assign need_start = entry_row && entry_first && !start_done_r;
+  assign need_row = entry_row && !row_done_r;
+  assign synth_due = !arm_seen_r && (i_epoch_start || arm_pend_r);
+  assign trk_room = trk_count_r != (TRACK_W + 1)'(TRACKERS);
 
-  assign row_final   = !acq_grant_r || beat_r == ROW_BEAT_W'(ROW_BEATS - 1);
-  assign row_commits = i_entry_last || acq_rows_r[GROUP_W-1:0] == GROUP_W'(FETCH_ROWS - 1);
-  assign beat_ok     = !acq_grant_r || (beat_room && (!(row_final && row_commits) || commit_ready));
+  assign row_final = !acq_grant_r || beat_r == ROW_BEAT_W'(ROW_BEATS - 1);
+  assign row_commits = entry_last || acq_rows_r[GROUP_W-1:0] == GROUP_W'(FETCH_ROWS - 1);
+  assign beat_ok = !acq_grant_r || (beat_room && (!(row_final && row_commits) || commit_ready));
 
   always_comb begin
     op = OP_IDLE;
@@ -194,20 +258,19 @@ module cbf_capture_writer
       op = OP_IDLE;
     end else if (synth_due) begin
       op = OP_SYNTH_END;
-    end else if (i_entry_valid) begin
+    end else if (entry_valid) begin
       if (need_drop) op = OP_DROP;
       else if (need_lost) op = trk_room ? OP_LOST : OP_IDLE;
       else if (need_start) op = trk_room ? OP_START : OP_IDLE;
       else if (need_row) op = beat_ok ? OP_BEAT : OP_IDLE;
-      else if (i_entry_epoch_end) op = OP_END;
+      else if (entry_epoch_end) op = OP_END;
       else op = OP_FINISH;
     end
   end
 
   assign pop = op == OP_FINISH || op == OP_END
-            || (op == OP_DROP && i_entry_lost == '0 && !i_entry_row && !i_entry_epoch_end)
-            || (op == OP_BEAT && row_final && !i_entry_epoch_end);
-  assign o_entry_ready = pop;
+            || (op == OP_DROP && entry_lost == '0 && !entry_row && !entry_epoch_end)
+            || (op == OP_BEAT && row_final && !entry_epoch_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || pop) begin
@@ -298,7 +361,7 @@ module cbf_capture_writer
   assign acq_rows_inc  = acq_rows_r + 1'b1;
   assign beat_write    = op == OP_BEAT && acq_grant_r;
   assign commit        = beat_write && row_final && row_commits;
-  assign end_by_row    = op == OP_BEAT && row_final && i_entry_last;
+  assign end_by_row    = op == OP_BEAT && row_final && entry_last;
   assign end_by_drop   = op == OP_DROP && acq_open_r;
 
   always_ff @(posedge i_clk) begin
@@ -327,7 +390,7 @@ module cbf_capture_writer
   end
 
   // Beats and bursts
-  assign row_beats = i_entry_data;
+  assign row_beats = entry_data;
 
   if (ROW_BEATS == 1) begin : g_one_beat
     assign beat_data = row_beats[0];
@@ -480,13 +543,13 @@ module cbf_capture_writer
     (op == OP_DROP |-> acq_open_r)
     and (op == OP_START |-> !acq_open_r)
     and (op == OP_END |-> !acq_open_r)
-    and (op == OP_BEAT |-> acq_open_r && i_entry_index == row_t'(acq_rows_r)))
+    and (op == OP_BEAT |-> acq_open_r && entry_index == row_t'(acq_rows_r)))
   else $error("cbf_capture_writer: entry out of acquisition order");
 
   a_entry_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (op == OP_LOST |-> seq_r == i_entry_seq + lost_done_r)
-    and (op == OP_START |-> seq_r == i_entry_seq + i_entry_lost))
+    (op == OP_LOST |-> seq_r == entry_seq + lost_done_r)
+    and (op == OP_START |-> seq_r == entry_seq + entry_lost))
   else $error("cbf_capture_writer: start numbered apart from capture");
 
   a_ring_answer :
@@ -522,6 +585,15 @@ module cbf_capture_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(answer_drop && drop_fifo) && !(end_by_drop && alloc_valid_r))
   else $error("cbf_capture_writer: two drop events in one cycle");
+
+  a_entry_skid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    entry_held_r && !pop |=> entry_held_r && $stable(
+      held_data_r
+  ) && $stable(
+      held_seq_r
+  ))
+  else $error("cbf_capture_writer: held entry changed before it was taken");
 
   a_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_alloc_valid && !o_complete_valid
