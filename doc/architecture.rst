@@ -673,7 +673,8 @@ dropped. Trackers complete their slots in start order, once their acquisition ha
 ended and their count is zero, with status ok, dropped or write error (a write
 error outranks a drop). The writer also numbers the epochs, reports each epoch end
 with its ``T`` to the descriptor engine, and closes epoch 0 with ``T`` = 0 at the
-first arming after reset.
+first arming after reset. Its ready toward capture comes from a skid register
+(see Timing between units), because capture fans it out to the whole entry register.
 
 Rows go to the RF port's write channels (``cbf_axi_rf_wr``) one beat per cycle into
 a buffer of two bursts. A burst of up to four rows is committed with its last beat,
@@ -826,3 +827,98 @@ on its way through the same two stages, so that the sum of the two spans, added 
 23 low bits and a carry into the high bits, gives each angle's rows already rounded
 up. ``TX_ROWS`` is then the largest of these, because rounding up keeps the order of
 the sums.
+
+Timing between units
+--------------------
+
+At full size the block is synthesized unit by unit (``make synth-unit``), so a path
+that starts in one unit and ends in another is never timed whole there. Every unit
+output that is driven straight from a register is safe, since the default input
+delay of 30% of the period at the receiving unit is far more than a register needs.
+The outputs below have logic between their last register and the port, so their
+paths are timed whole only in the synthesis of the whole block, which runs at the
+reduced size and at 32 and 64 channels by eight depths (``rtl/cbf_ch32.f`` and
+``rtl/cbf_ch64.f``), not at full size.
+
+The list comes from ``syn/unit_outputs.py``, which elaborates each unit of the
+reduced build and reports every output port whose cone reaches the port through a
+cell other than a register. Outputs that go only to the block's own ports keep the
+block's port budgets and are not listed.
+
+.. list-table:: Unit outputs with logic behind their last register
+   :header-rows: 1
+
+   * - Driver and port
+     - Receiver
+     - What it drives
+   * - acquisition ring ``o_alloc_grant``, ``o_alloc_drop``
+     - capture writer
+     - tracker and open-acquisition updates, drop counts
+   * - acquisition ring ``o_look_*``, ``o_discard_ready``
+     - scheduler
+     - lookup results, slot claims, epoch-ticket acceptance and the ring move
+   * - scheduler ``o_ring_move_*``, ``o_ring_look_valid``, ``o_ring_look_seq``,
+       ``o_ring_claim_valid``, ``o_ring_free_valid``, ``o_ring_free_slot``,
+       ``o_ring_discard_valid``
+     - acquisition ring
+     - cursor move and slot owner changes
+   * - scheduler ``o_ticket_ready``
+     - descriptor engine
+     - ticket handshake
+   * - delay generator ``o_prep_ready``, ``o_issue_ready``
+     - scheduler
+     - band preparation and issue
+   * - scheduler ``o_dp_issue``
+     - delay generator
+     - table turn of the next band
+   * - delay generator ``o_ring``
+     - interpolation array
+     - delays and weights into the slices
+   * - channel buffers ``o_rd_data``
+     - interpolation array
+     - window data (bank select after the read registers)
+   * - compound accumulator ``o_valid``
+     - output stage
+     - pixel writes into the band buffers
+   * - image port ``o_img_aw_ready``, ``o_img_w_ready``
+     - output stage
+     - AW and W handshakes of the image writes
+   * - image port ``o_rec_ready``, ``o_rd_ready``, ``o_rec_resp_*``
+     - descriptor engine
+     - record writes, descriptor reads and the record's write response, which the
+       engine registers
+   * - image port ``o_tag_idle``
+     - descriptor engine
+     - record order
+   * - descriptor engine ``o_rec_valid``
+     - image port
+     - record write, and through the image port's AW ready the output stage
+   * - capture ``o_arming``
+     - register file
+     - arming handshake
+   * - descriptor engine ``o_arm_hold``, ``o_busy``
+     - register file, capture
+     - arming and status
+
+Two outputs that were on this list are now registered at the boundary: the capture
+writer's entry ready toward capture (a skid register, below) and the descriptor
+engine's hold of the scheduler's intake (a flop in the engine).
+
+Budgets at both ends were tried for the others, with the arrival at the boundary as
+a share of the period, an output delay in the driving unit and an input delay in the
+receiving one. Every unit then met setup in its synthesis report, but most missed
+the synthesis tool's layout estimate on the paths into the budgeted output ports (by
+up to 231 ps in the channel buffers), and no split of the period let the ring, the
+scheduler and the descriptor engine meet together, because the ring's lookups come
+0.8 to 1.1 ns after the clock and the scheduler passes the ring's discard ready on
+to the ring's move and to the ticket handshake, so one cycle holds logic in three
+units. The budgets were therefore not adopted. Registering the ring's lookup
+results and its discard ready would cut that chain, at the cost of a cycle in each
+handshake.
+
+The skid register keeps full throughput and adds no latency. While it is empty the
+writer works on capture's entry directly, and the ready is high. An entry that is
+offered but not finished in that cycle is copied into the register, the ready drops
+for as long as the register is full, and the writer goes on with the copy. Entries
+therefore reach the writer's steps in exactly the cycles they did before, and
+capture only frees its entry register, and reads the FIFO, one entry earlier.
