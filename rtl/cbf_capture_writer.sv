@@ -202,7 +202,18 @@ module cbf_capture_writer
   // out to every bit of its entry register and its FIFO read. An entry offered while
   // the register is empty and not taken in that cycle is held here, and the held copy
   // is served first, so entries reach the steps below in the same cycles as without it.
-  assign o_entry_ready = !entry_held_r;
+  assign o_entry_ready   = !entry_held_r;
+
+  assign entry_valid     = entry_held_r || i_entry_valid;
+  assign entry_drop      = entry_held_r ? held_drop_r : i_entry_drop;
+  assign entry_lost      = entry_held_r ? held_lost_r : i_entry_lost;
+  assign entry_row       = entry_held_r ? held_row_r : i_entry_row;
+  assign entry_first     = entry_held_r ? held_first_r : i_entry_first;
+  assign entry_last      = entry_held_r ? held_last_r : i_entry_last;
+  assign entry_index     = entry_held_r ? held_index_r : i_entry_index;
+  assign entry_data      = entry_held_r ? held_data_r : i_entry_data;
+  assign entry_epoch_end = entry_held_r ? held_epoch_end_r : i_entry_epoch_end;
+  assign entry_seq       = entry_held_r ? held_seq_r : i_entry_seq;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,28 +239,17 @@ module cbf_capture_writer
     end
   end
 
-  assign entry_valid = entry_held_r || i_entry_valid;
-  assign entry_drop = entry_held_r ? held_drop_r : i_entry_drop;
-  assign entry_lost = entry_held_r ? held_lost_r : i_entry_lost;
-  assign entry_row = entry_held_r ? held_row_r : i_entry_row;
-  assign entry_first = entry_held_r ? held_first_r : i_entry_first;
-  assign entry_last = entry_held_r ? held_last_r : i_entry_last;
-  assign entry_index = entry_held_r ? held_index_r : i_entry_index;
-  assign entry_data = entry_held_r ? held_data_r : i_entry_data;
-  assign entry_epoch_end = entry_held_r ? held_epoch_end_r : i_entry_epoch_end;
-  assign entry_seq = entry_held_r ? held_seq_r : i_entry_seq;
-
   // Entry progress and step choice
-  assign need_drop = entry_drop && !drop_done_r;
-  assign need_lost = lost_done_r != entry_lost;
-  assign need_start = entry_row && entry_first && !start_done_r;
-  assign need_row = entry_row && !row_done_r;
-  assign synth_due = !arm_seen_r && (i_epoch_start || arm_pend_r);
-  assign trk_room = trk_count_r != (TRACK_W + 1)'(TRACKERS);
+  assign need_drop   = entry_drop && !drop_done_r;
+  assign need_lost   = lost_done_r != entry_lost;
+  assign need_start  = entry_row && entry_first && !start_done_r;
+  assign need_row    = entry_row && !row_done_r;
+  assign synth_due   = !arm_seen_r && (i_epoch_start || arm_pend_r);
+  assign trk_room    = trk_count_r != (TRACK_W + 1)'(TRACKERS);
 
-  assign row_final = !acq_grant_r || beat_r == ROW_BEAT_W'(ROW_BEATS - 1);
+  assign row_final   = !acq_grant_r || beat_r == ROW_BEAT_W'(ROW_BEATS - 1);
   assign row_commits = entry_last || acq_rows_r[GROUP_W-1:0] == GROUP_W'(FETCH_ROWS - 1);
-  assign beat_ok = !acq_grant_r || (beat_room && (!(row_final && row_commits) || commit_ready));
+  assign beat_ok     = !acq_grant_r || (beat_room && (!(row_final && row_commits) || commit_ready));
 
   always_comb begin
     op = OP_IDLE;
