@@ -337,24 +337,36 @@ Only the first row adds a cycle. Assertions check every copy against its source,
 delayed by the copy's stage.
 
 The slice is synthesized once and kept as a module, so the paths that enter it from
-the array must end early in its first cycle. Each slice therefore registers its own
-column select at its input, in the stage of the delay add, and the array drives it
-from the column decode of its group's pair copy, a cycle ahead of the delays. In the
-cycle of the window request the slice only picks its column's delays, forms the
-window's block and offset and subtracts the depth-0 row from the tap lead and from
-the band's length. The two differences are clamped to the span in the first cycle
-of the buffer read. An assertion checks each slice's registered column against the
-root's pair.
+the array must end early in its first cycle. Each slice therefore registers its
+column select and the total delays of both columns at its input, and the array
+drives them straight from its group's delay adders and from the column decode of its
+group's pair copy. In the cycle of the window request the slice only picks its
+column's delays, forms the window's block and offset and subtracts the depth-0 row
+from the tap lead and from the band's length. The two differences are clamped to the
+span in the first cycle of the buffer read. An assertion checks each slice's
+registered column against the root's pair.
 
 The slice's pipeline takes 14 cycles (``INTERP_LATENCY``, ``CHBUF_RD_LAT + 12``):
 the delay base and the receive delays registered at the array's input, their group
-copies, the delay add, the column pick and window request, two cycles of buffer
-read, the taps and coefficients picked and registered, two partial products per tap
-(the coefficient split at bit 6), a tap sum of three levels per half and one add
-where the halves meet, and the weight in two halves. Each depth decodes its phase
-into one-hot lines for the 33 stored sets, phase ``p`` and ``64 - p`` on the same
-line, which all six taps share, and reverses the picked taps' coefficients for
-phases above 32.
+copies, the delay add (registered in the slice), the column pick and window request,
+two cycles of buffer read, the taps and coefficients picked and registered, two
+partial products per tap (the coefficient split at bit 6), a tap sum of three levels
+per half and one add where the halves meet, and the weight in two halves (split at
+bit 9). Each depth decodes its phase into one-hot lines for the 33 stored sets,
+phase ``p`` and ``64 - p`` on the same line, which all six taps share, and reverses
+the picked taps' coefficients for phases above 32.
+
+No stage of the slice adds after a multiply. A rounding ``(p + 2^(k-1)) >>> k``
+equals ``(p >>> k) + p[k-1]``, so each product is registered shifted, together with
+the bit below its shift, and that bit enters a later add as its carry. The six
+product roundings are the carries of the tap sum's first level, those of even taps
+in the low tree and those of odd taps in the high tree. The ``2^3`` rounding of the
+tap sum is a seventh leaf of the high tree, which still takes three levels. The
+weight is split at bit 9, the contribution's own shift, so that the product of its
+top bit needs no rounding, and the rounding bit of the low 9 bits' product is the
+carry of the add that forms the contribution. For example, ``y = -3`` and
+``w = 171`` give the low product -513, which is -2 after the shift with bit 8 set,
+so the contribution is -1, as ``(-513 + 2^8) >>> 9`` gives.
 
 Filter size
 ^^^^^^^^^^^

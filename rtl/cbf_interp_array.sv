@@ -40,11 +40,11 @@ module cbf_interp_array
   // one per level of the tap tree and one to join its halves, and two for the weight.
   localparam int INPUT_STAGE = 1;
   localparam int COPY_STAGE = 2;
-  localparam int DELAY_STAGE = 3;
+  localparam int DELAY_STAGE = 3;  // registered in the slices
   localparam int RD_STAGE = 4;
   localparam int WINDOW_STAGE = RD_STAGE + CHBUF_RD_LAT;
   localparam int PRODUCT_STAGE = WINDOW_STAGE + 1;
-  localparam int WEIGHT_STAGE = PRODUCT_STAGE + 2 + $clog2(NUM_TAPS);
+  localparam int WEIGHT_STAGE = PRODUCT_STAGE + 2 + $clog2(NUM_TAPS + 1);  // taps and rounding leaf
   localparam int OUT_STAGE = WEIGHT_STAGE + 2;
 
   // Later copies, each taken in the last stage before its slices need it
@@ -179,9 +179,9 @@ module cbf_interp_array
 
     // Total delay of each ring position for both columns, the column of each
     // slice and the band's window limits seen from the first tap. The slices
-    // register the column themselves, so it goes out a cycle ahead of the delays.
+    // register the delays and the column themselves, a cycle ahead of the limits.
     tsum_t    [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0][1:0] tsum;
-    delay_t   [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0][1:0] t64_r;
+    delay_t   [GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0][1:0] t64;
     col_sel_e [GROUP_CHANNELS-1:0]                      copy_sel;
     pos_t                                               pos_lead_r;
     len_t                                               length_lead_r;
@@ -193,19 +193,13 @@ module cbf_interp_array
           for (int column = 0; column < 2; column++) begin
             tsum[slice][depth][column] = tsum_t'(base_copy_r[depth][column])
                                          + tsum_t'({1'b0, rx_copy_r[slice][depth]});
+            t64[slice][depth][column] = delay_t'(tsum[slice][depth][column] >>> TSUM_SHIFT);
           end
         end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
-        for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-          for (int column = 0; column < 2; column++) begin
-            t64_r[slice][depth][column] <= delay_t'(tsum[slice][depth][column] >>> TSUM_SHIFT);
-          end
-        end
-      end
       pos_lead_r    <= pos_off_copy_r - pos_t'(TAP_LEAD);
       length_lead_r <= length_copy_r + len_t'(TAP_LEAD);
     end
@@ -251,7 +245,7 @@ module cbf_interp_array
           .i_rst_n      (i_rst_n),
           .i_valid      (valid_delay_r),
           .i_sel        (copy_sel[slice]),
-          .i_t64        (t64_r[slice]),
+          .i_t64        (t64[slice]),
           .i_pos_lead   (pos_lead_r),
           .i_length_lead(length_lead_r),
           .o_rd_block   (o_rd_block[FIRST+slice]),

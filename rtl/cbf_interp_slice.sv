@@ -3,7 +3,8 @@
 // the read is in flight it carries each depth's rise over that row and its phase.
 // Every depth then picks its six taps and its coefficients (phases above 32 take
 // the stored set 64 - p in reverse order), multiplies each in two halves and sums
-// the products in a tree before the weight is applied, also in two halves.
+// the products in a tree before the weight is applied, also in two halves. Every
+// rounding rides as a carry or a tree leaf, so no stage adds after a multiply.
 
 module cbf_interp_slice
   import cbf_pkg::*;
@@ -11,7 +12,8 @@ module cbf_interp_slice
     input logic i_clk,
     input logic i_rst_n,
 
-    // Delays of both columns, and the column select a cycle ahead of them
+    // Column select and delays of both columns, registered here, and the valid of
+    // the registered cycle
     input logic                           i_valid,
     input col_sel_e                       i_sel,
     input delay_t   [NUM_DEPTHS-1:0][1:0] i_t64,
@@ -40,21 +42,21 @@ module cbf_interp_slice
   localparam int ROW_CMP_W = TAPROW_W + 2;
   localparam int HIGH_W = SAMPLE_W + COEF_W - PROD_SHIFT;
   localparam int LOW_W = SAMPLE_W;
-  localparam int WEIGHT_SPLIT = APOD_W / 2;
+  localparam int LOW_PRODUCT_W = SAMPLE_W + PROD_SHIFT + 1;
+  localparam int WEIGHT_SPLIT = APOD_SHIFT;
   localparam int WEIGHT_HIGH_W = INTERP_W + APOD_W - WEIGHT_SPLIT;
   localparam int WEIGHT_LOW_W = INTERP_W;
-  localparam int CONTRIB_SHIFT = APOD_SHIFT - WEIGHT_SPLIT;
-  localparam int PROD_ROUND = 1 << (PROD_SHIFT - 1);
-  localparam int SUM_ROUND = 1 << (PROD_SHIFT + FSUM_SHIFT - 1);
-  localparam int WEIGHT_ROUND = 1 << (APOD_SHIFT - 1);
-  localparam int LEVELS = $clog2(NUM_TAPS);
+  localparam int WEIGHT_PRODUCT_W = INTERP_W + WEIGHT_SPLIT + 1;
+  localparam int SUM_ROUND = 1 << (FSUM_SHIFT - 1);
+  localparam int HIGH_LEAVES = NUM_TAPS + 1;
+  localparam int LEVELS = $clog2(HIGH_LEAVES);
 
   if (BUF_BLOCK - 1 + SPAN > BUF_WINDOW) begin : g_span_check
     $error("a window of %0d positions cannot hold a span of %0d", BUF_WINDOW, SPAN);
   end
 
-  if ((COEF_W <= PROD_SHIFT) || (APOD_SHIFT <= WEIGHT_SPLIT)) begin : g_split_check
-    $error("a product half is wider than its rounding shift");
+  if ((COEF_W <= PROD_SHIFT) || (APOD_W <= WEIGHT_SPLIT)) begin : g_split_check
+    $error("a coefficient or weight split leaves no high half");
   end
 
   if (HIGH_W + LEVELS > FSUM_W) begin : g_tree_check
@@ -71,11 +73,11 @@ module cbf_interp_slice
   typedef logic [RISE_W-1:0] rise_t;
   typedef logic signed [HIGH_W-1:0] high_t;
   typedef logic signed [LOW_W-1:0] low_t;
-  typedef logic signed [PROD_W-1:0] low_product_t;
+  typedef logic signed [LOW_PRODUCT_W-1:0] low_product_t;
   typedef logic signed [FSUM_W-1:0] filter_sum_t;
   typedef logic signed [WEIGHT_HIGH_W-1:0] weight_high_t;
   typedef logic signed [WEIGHT_LOW_W-1:0] weight_low_t;
-  typedef logic signed [APROD_W-1:0] weight_full_t;
+  typedef logic signed [WEIGHT_PRODUCT_W-1:0] weight_product_t;
   typedef logic signed [WEIGHT_HIGH_W:0] weight_sum_t;
 
   // Window layout, carried over the buffer read
@@ -102,15 +104,18 @@ module cbf_interp_slice
     return count_t'(value);
   endfunction
 
-  // Column select
+  // Column select and delays
   //
-  // The select is registered at the port, so the array's path into the slice ends
-  // at a flop. It fans out to every delay bit ahead of the window arithmetic, and
-  // behind the array's own register that path did not fit the cycle.
-  col_sel_e sel_r;
+  // Both are registered at the port, so the array's delay add and column decode end
+  // at flops here. The window arithmetic behind them takes most of the cycle, and
+  // with the delays registered in the array the slice, built once, needed them
+  // earlier than the array could deliver.
+  col_sel_e                       sel_r;
+  delay_t   [NUM_DEPTHS-1:0][1:0] t64_r;
 
   always_ff @(posedge i_clk) begin
     sel_r <= i_sel;
+    t64_r <= i_t64;
   end
 
   // Own column, window start and the rows of the depths
@@ -122,7 +127,7 @@ module cbf_interp_slice
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      delay[depth] = i_t64[depth][sel_r==COL_HIGH];
+      delay[depth] = t64_r[depth][sel_r==COL_HIGH];
       row[depth] = tap_row_t'(delay[depth] >>> DELAY_FRAC);
       rise_full[depth] = row_cmp_t'(row[depth]) - row_cmp_t'(row[0]);
     end
@@ -248,19 +253,32 @@ module cbf_interp_slice
   // Partial products
   //
   // The coefficient is split at bit 6, so the low half's product takes the whole
-  // rounding shift and q = s * high + ((s * low + 2^5) >>> 6) exactly. Tap 0's low
-  // half also carries the 2^3 rounding of the tap sum, as 2^9 before its shift.
-  high_t        high_product[NUM_DEPTHS][NUM_TAPS];
-  low_product_t low_product [NUM_DEPTHS][NUM_TAPS];
+  // rounding shift and q = s * high + ((s * low + 2^5) >>> 6) exactly. Since
+  // (p + 2^5) >>> 6 = (p >>> 6) + p[5], the rounding is not added here. The bit
+  // below the shift is kept and enters the first level of the tap sum as a carry.
+  high_t                                       high_product  [NUM_DEPTHS][NUM_TAPS];
+  low_product_t                                low_product   [NUM_DEPTHS][NUM_TAPS];
+  high_t                                       high_product_r[NUM_DEPTHS][NUM_TAPS];
+  low_t                                        low_product_r [NUM_DEPTHS][NUM_TAPS];
+  logic         [NUM_DEPTHS-1:0][NUM_TAPS-1:0] round_r;
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
       for (int index = 0; index < NUM_TAPS; index++) begin
         high_product[depth][index] = tap_r[depth][index] *
             $signed(coef_r[depth][index][COEF_W-1:PROD_SHIFT]);
-        low_product[depth][index] =
-            tap_r[depth][index] * $signed({1'b0, coef_r[depth][index][PROD_SHIFT-1:0]}) +
-            low_product_t'((index == 0) ? PROD_ROUND + SUM_ROUND : PROD_ROUND);
+        low_product[depth][index] = tap_r[depth][index] *
+            $signed({1'b0, coef_r[depth][index][PROD_SHIFT-1:0]});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      for (int index = 0; index < NUM_TAPS; index++) begin
+        high_product_r[depth][index] <= high_product[depth][index];
+        low_product_r[depth][index]  <= low_t'(low_product[depth][index] >>> PROD_SHIFT);
+        round_r[depth][index]        <= low_product[depth][index][PROD_SHIFT-1];
       end
     end
   end
@@ -269,42 +287,118 @@ module cbf_interp_slice
   //
   // High and low halves are summed in trees of their own that meet at the end,
   // which holds fewer bits in flight than forming each tap's q first. Level 0 holds
-  // the products. Every further level adds neighbouring nodes, one bit wider, and
-  // passes an odd last node on.
+  // the products, and every further level adds neighbouring nodes, one bit wider,
+  // and passes an odd last node on. The first level adds the rounding bit of an even
+  // tap into the low tree and of an odd tap into the high tree, as the carry of the
+  // node that holds the tap. The 2^3 rounding of the tap sum is an extra leaf of the
+  // high tree, which keeps the tree at three levels. It is passed up unregistered
+  // until it meets a tap.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    localparam int NODES = (NUM_TAPS + (1 << level) - 1) >> level;
+    localparam int HIGH_NODES = (HIGH_LEAVES + (1 << level) - 1) >> level;
+    localparam int LOW_NODES = (NUM_TAPS + (1 << level) - 1) >> level;
+    localparam int BELOW = (level > 0) ? 1 << (level - 1) : 1;  // leaves per node of the level below
+    localparam int HIGH_INPUTS = (HIGH_LEAVES + BELOW - 1) / BELOW;
+    localparam int LOW_INPUTS = (NUM_TAPS + BELOW - 1) / BELOW;
 
-    logic signed [HIGH_W+level-1:0] high_r[NUM_DEPTHS][NODES];
-    logic signed [ LOW_W+level-1:0] low_r [NUM_DEPTHS][NODES];
+    for (genvar node = 0; node < HIGH_NODES; node++) begin : g_high
+      logic signed [HIGH_W+level-1:0] node_sum[NUM_DEPTHS];
 
-    if (level == 0) begin : g_products
-      always_ff @(posedge i_clk) begin
-        for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-          for (int index = 0; index < NUM_TAPS; index++) begin
-            high_r[depth][index] <= high_product[depth][index];
-            low_r[depth][index]  <= low_t'(low_product[depth][index] >>> PROD_SHIFT);
+      if ((level == 0) && (node == NUM_TAPS)) begin : g_bias
+        always_comb begin
+          for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+            node_sum[depth] = high_t'(SUM_ROUND);
+          end
+        end
+      end else if ((node << level) >= NUM_TAPS) begin : g_bias_pass
+        always_comb begin
+          for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+            node_sum[depth] = (HIGH_W + level)'(g_level[level-1].g_high[2*node].node_sum[depth]);
+          end
+        end
+      end else if (level == 0) begin : g_product
+        always_comb begin
+          for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+            node_sum[depth] = high_product_r[depth][node];
+          end
+        end
+      end else begin : g_node
+        logic [NUM_DEPTHS-1:0] carry;
+        logic signed [HIGH_W+level-1:0] right[NUM_DEPTHS];
+
+        if ((level == 1) && (2 * node + 1 < NUM_TAPS)) begin : g_round
+          always_comb begin
+            for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+              carry[depth] = round_r[depth][2*node+1];
+            end
+          end
+        end else begin : g_no_round
+          assign carry = '0;
+        end
+
+        if (2 * node + 1 < HIGH_INPUTS) begin : g_pair
+          always_comb begin
+            for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+              right[depth] = (HIGH_W + level)'(g_level[level-1].g_high[2*node+1].node_sum[depth]);
+            end
+          end
+        end else begin : g_odd
+          always_comb begin
+            for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+              right[depth] = '0;
+            end
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+            node_sum[depth] <= (HIGH_W + level)'(g_level[level-1].g_high[2*node].node_sum[depth])
+                          + right[depth] + (HIGH_W + level)'(carry[depth]);
           end
         end
       end
-    end else begin : g_sums
-      localparam int INPUTS = (NUM_TAPS + (1 << (level - 1)) - 1) >> (level - 1);
+    end
 
-      for (genvar node = 0; node < NODES; node++) begin : g_node
-        if (2 * node + 1 < INPUTS) begin : g_add
-          always_ff @(posedge i_clk) begin
+    for (genvar node = 0; node < LOW_NODES; node++) begin : g_low
+      logic signed [LOW_W+level-1:0] node_sum[NUM_DEPTHS];
+
+      if (level == 0) begin : g_product
+        always_comb begin
+          for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+            node_sum[depth] = low_product_r[depth][node];
+          end
+        end
+      end else begin : g_node
+        logic [NUM_DEPTHS-1:0] carry;
+        logic signed [LOW_W+level-1:0] right[NUM_DEPTHS];
+
+        if (level == 1) begin : g_round
+          always_comb begin
             for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-              high_r[depth][node] <= (HIGH_W + level)'(g_level[level-1].high_r[depth][2*node])
-                                     + (HIGH_W + level)'(g_level[level-1].high_r[depth][2*node+1]);
-              low_r[depth][node] <= (LOW_W + level)'(g_level[level-1].low_r[depth][2*node])
-                                    + (LOW_W + level)'(g_level[level-1].low_r[depth][2*node+1]);
+              carry[depth] = round_r[depth][2*node];
             end
           end
-        end else begin : g_pass
-          always_ff @(posedge i_clk) begin
+        end else begin : g_no_round
+          assign carry = '0;
+        end
+
+        if (2 * node + 1 < LOW_INPUTS) begin : g_pair
+          always_comb begin
             for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-              high_r[depth][node] <= (HIGH_W + level)'(g_level[level-1].high_r[depth][2*node]);
-              low_r[depth][node]  <= (LOW_W + level)'(g_level[level-1].low_r[depth][2*node]);
+              right[depth] = (LOW_W + level)'(g_level[level-1].g_low[2*node+1].node_sum[depth]);
             end
+          end
+        end else begin : g_odd
+          always_comb begin
+            for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+              right[depth] = '0;
+            end
+          end
+        end
+
+        always_ff @(posedge i_clk) begin
+          for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+            node_sum[depth] <= (LOW_W + level)'(g_level[level-1].g_low[2*node].node_sum[depth])
+                          + right[depth] + (LOW_W + level)'(carry[depth]);
           end
         end
       end
@@ -316,8 +410,8 @@ module cbf_interp_slice
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      filter_sum[depth] = filter_sum_t'(g_level[LEVELS].high_r[depth][0])
-                          + filter_sum_t'(g_level[LEVELS].low_r[depth][0]);
+      filter_sum[depth] = filter_sum_t'(g_level[LEVELS].g_high[0].node_sum[depth])
+                          + filter_sum_t'(g_level[LEVELS].g_low[0].node_sum[depth]);
     end
   end
 
@@ -328,12 +422,18 @@ module cbf_interp_slice
   end
 
   // Apodization in two halves of the weight
-  apod_t        [NUM_DEPTHS-1:0] weight_r;
-  logic         [           1:0] active_r;
-  weight_high_t                  weight_high  [NUM_DEPTHS];
-  weight_full_t                  weight_low   [NUM_DEPTHS];
-  weight_high_t                  weight_high_r[NUM_DEPTHS];
-  weight_low_t                   weight_low_r [NUM_DEPTHS];
+  //
+  // The weight is split at the rounding shift, so a = y * high + ((y * low + 2^8)
+  // >>> 9) exactly, and as in the taps the rounding is the bit below the shift,
+  // added as the carry of the final sum. With a 10-bit weight the high half is its
+  // top bit alone.
+  apod_t           [NUM_DEPTHS-1:0] weight_r;
+  logic            [           1:0] active_r;
+  weight_high_t                     weight_high    [NUM_DEPTHS];
+  weight_product_t                  weight_low     [NUM_DEPTHS];
+  weight_high_t                     weight_high_r  [NUM_DEPTHS];
+  weight_low_t                      weight_low_r   [NUM_DEPTHS];
+  logic            [NUM_DEPTHS-1:0] weight_round_r;
 
   always_ff @(posedge i_clk) begin
     weight_r <= i_weight;
@@ -344,15 +444,15 @@ module cbf_interp_slice
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
       weight_high[depth] = interp_r[depth] *
           $signed({1'b0, weight_r[depth][APOD_W-1:WEIGHT_SPLIT]});
-      weight_low[depth] = interp_r[depth] * $signed({1'b0, weight_r[depth][WEIGHT_SPLIT-1:0]}) +
-          weight_full_t'(WEIGHT_ROUND);
+      weight_low[depth] = interp_r[depth] * $signed({1'b0, weight_r[depth][WEIGHT_SPLIT-1:0]});
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      weight_high_r[depth] <= weight_high[depth];
-      weight_low_r[depth]  <= weight_low_t'(weight_low[depth] >>> WEIGHT_SPLIT);
+      weight_high_r[depth]  <= weight_high[depth];
+      weight_low_r[depth]   <= weight_low_t'(weight_low[depth] >>> WEIGHT_SPLIT);
+      weight_round_r[depth] <= weight_low[depth][WEIGHT_SPLIT-1];
     end
   end
 
@@ -365,13 +465,14 @@ module cbf_interp_slice
 
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      weight_sum[depth] = weight_sum_t'(weight_high_r[depth]) + weight_sum_t'(weight_low_r[depth]);
+      weight_sum[depth] = weight_sum_t'(weight_high_r[depth]) + weight_sum_t'(weight_low_r[depth])
+                          + weight_sum_t'(weight_round_r[depth]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      contrib_r[depth] <= active_r[1] ? contrib_t'(weight_sum[depth] >>> CONTRIB_SHIFT) : '0;
+      contrib_r[depth] <= active_r[1] ? contrib_t'(weight_sum[depth]) : '0;
     end
   end
 
