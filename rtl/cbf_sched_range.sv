@@ -294,7 +294,7 @@ module cbf_sched_range
   always_ff @(posedge i_clk) begin
     s6_client_r      <= s5_client_r;
     s6_last_r        <= s5_last_r;
-    s6_x_hi_r        <= XHI_W'(s5_rsq_r) + XHI_W'(s5_dsq_r[DSQ_W-1:RSQ_SHIFT]);
+    s6_x_hi_r        <= XHI_W'({1'b0, s5_rsq_r} + (RSQ_W + 1)'(s5_dsq_r[DSQ_W-1:RSQ_SHIFT]));
     s6_x_lo_r        <= s5_dsq_r[RSQ_SHIFT-1:0];
     s6_txq_high_r    <= TXQ_W'(s5_tx_high_r >>> 14) + TXQ_W'(1);
     s6_total_low_r   <= s5_base_low_r + (sum_t'(s5_row_low_r) <<< (RX_FRAC - 1));
@@ -439,6 +439,11 @@ module cbf_sched_range
     end else begin
       o_res_high <= row_t'(high_row);
     end
+  end
+
+  // r^2 and the high part of DSQ meet in one add of at most STAGE_ADD_W bits
+  if (RSQ_W > STAGE_ADD_W || DSQ_W - RSQ_SHIFT > RSQ_W || RSQ_W + 1 > XHI_W) begin : g_bad_operand
+    $error("cbf_sched_range: the square root operand takes more than one STAGE_ADD_W add");
   end
 
   // Assertions
