@@ -443,5 +443,26 @@ is exact unless an ensemble has all its acquisitions but no record yet, whose sl
 widen the range. Other reads are checked against ``FREE_MIN <= FREE <= 64``, and
 ``FREE_MIN`` is left open until the next still read.
 
+Memory model
+~~~~~~~~~~~~
+
+Each port of the top-level harness is a DRAM model that answers in order after 300
+ns (144 cycles). Under random backpressure the model draws, from the test's seed,
+the share of cycles in which each channel is ready or valid, and keeps it for the
+run. The heavy level (``top_compound`` and the reset and epoch tests) draws the
+address and response channels from 40% to 95% and adds up to 96 cycles of latency
+to each burst.
+
+The data channels (``RVALID`` and ``WREADY``) are drawn from 70% to 95% at every
+level, because the block may use up to 70% of each channel. A memory that serves
+fewer beats starves the array whatever the scheduler does, and the throughput
+figures would then measure the memory. For example, an ``RVALID`` share of 57% on
+the RF port caps the reads at 57% of the channel, while eight angles over 20 degrees
+need about 61% at full rate (Colonia-BF architecture, Flow control and budgets).
+
+The throughput targets must hold for every draw, so ``make test-full`` runs
+``top_compound`` at eight seeds at full size and ``top_stream`` and ``top_gsps`` at
+three.
+
 The coverage run leaves out every full-size build except that of ``delay_gen`` to
 save time, and runs every test at the reduced size with all its seeds.

@@ -18,6 +18,10 @@ constexpr uint32_t kRespOkay = 0;
 constexpr uint32_t kRespSlverr = 2;
 constexpr uint32_t kRespDecerr = 3;
 constexpr int kMaxBurstBeats = 16;
+// The block may use up to 70% of each data channel, so random stalls never let the
+// memory serve R or W beats on fewer cycles than that. A slower memory would starve
+// the array whatever the scheduler does, and the throughput figures would measure it.
+constexpr int kMinDataPercent = 70;
 
 // What the block drives on one port, as sampled at a core-clock edge
 struct AxiOut {

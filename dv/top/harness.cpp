@@ -224,17 +224,19 @@ Setup Harness::standard_setup() {
   return s;
 }
 
-// 0: always ready; 1: light random stalls; 2: heavy stalls and extra latency
+// 0: always ready; 1: light random stalls; 2: heavy stalls on the address and
+// response channels and extra latency
 void Harness::backpressure(int level) {
   for (AxiPort* p : {&rf_, &img_}) {
     AxiKnobs& k = p->knobs();
     k = AxiKnobs{};
     if (level <= 0) continue;
     int low = level == 1 ? 70 : 40;
+    int data_low = std::max(low, kMinDataPercent);
     k.awready_percent = int(rng_.range(low, 95));
-    k.wready_percent = int(rng_.range(low, 95));
+    k.wready_percent = int(rng_.range(data_low, 95));
     k.arready_percent = int(rng_.range(low, 95));
-    k.rvalid_percent = int(rng_.range(low, 95));
+    k.rvalid_percent = int(rng_.range(data_low, 95));
     k.bvalid_percent = int(rng_.range(low, 95));
     k.extra_max = level == 1 ? 16 : 96;
   }
