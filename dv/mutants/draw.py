@@ -29,6 +29,7 @@ UNITS = [
     ("cbf_sched", "control", "sched"), ("cbf_axi_rf_rd", "control", "sched"),
     ("cbf_desc_pkg", None, None), ("cbf_desc", "control", "desc"),
     ("cbf_axi_img", "control", "desc"), ("cbf_regs", "control", "regs"),
+    ("cbf_counter_split", "control", "regs"),
 ]
 
 # Lines left out: declarations, checks, generate and loop headers
