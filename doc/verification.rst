@@ -343,6 +343,23 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
        never rises, passes through at least 32 values and reads with ``FREE_MIN``
        equal to it, and a read at the full ring and the read after it return 0 in
        both fields.
+   * - ``top_counter_reads``
+     - small
+     - the 32-bit counters read over APB at random phases and back to back while they
+       count through the wrap of their low 16 bits, several times each. Every read must
+       be a value the counter held: never lower than the read before, never more ahead
+       than it could have counted since. ``PERF_CYCLES`` must equal the enabled cycles
+       exactly in every read, with ``CTRL.ENABLE`` cleared on both sides of a wrap and
+       set again, ``PERF_IDLE`` (no descriptor) and ``PERF_STARVED`` (a descriptor
+       waiting for its starts) must keep pace with it, and the six causes must add up
+       to it, exactly while stopped and between its values at the first and last cause
+       read while counting. ``CNT_CAPTURE_SAT`` takes a full row of saturated samples
+       per frame and must stay within the frame-domain reset's loss window of the rows
+       sent. Writes to the counters are ignored, and a core reset in the cycle
+       ``PERF_CYCLES`` wraps clears every counter. A record of more than 2^16 cycles
+       and 2^16 saturated pixels is written, and every record's cycle count must lie
+       between its last image write response less its first RF read and its data beat
+       less its descriptor read.
    * - ``top_reconfig``
      - both
      - a streamed run in which every ensemble has other angles, ``K``, F-number,
