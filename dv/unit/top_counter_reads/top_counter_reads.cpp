@@ -147,11 +147,21 @@ class CounterReads {
     enabled_ = on;
   }
 
-  // CTRL.ENABLE cleared at completion cycle `target`, as near as the port allows
+  // CTRL.ENABLE cleared at completion cycle `target`, as near as the port allows, with
+  // reads right after it while the last cycles of the span come in
   void disable_at(uint64_t target) {
     back_to_back();
     if (target > h_.cycle() + 2) h_.wait_cycles(target - h_.cycle() - 2);
     enable(false);
+    for (int i = 0; i < 3; i++) read(kPerfCycles);
+    spaced();
+  }
+
+  // CTRL.ENABLE set, with reads right after it while the count starts
+  void enable_now() {
+    back_to_back();
+    enable(true);
+    for (int i = 0; i < 3; i++) read(kPerfCycles);
     spaced();
   }
 
@@ -382,10 +392,10 @@ class CounterReads {
       }
       return;
     }
-    if (!settled(s.cycle)) return;
-    if (s.value != uint32_t(expected_cycles(s.cycle))) {
+    uint64_t expected = settled(s.cycle) ? expected_cycles(s.cycle) : base_;
+    if (s.value != uint32_t(expected)) {
       h_.log().error("PERF_CYCLES 0x%08x in cycle %llu, expected 0x%08x (%llu cycles into the span)", s.value,
-                     ull(s.cycle), uint32_t(expected_cycles(s.cycle)), ull(s.cycle - span_start_));
+                     ull(s.cycle), uint32_t(expected), ull(s.cycle - span_start_));
     }
   }
 
@@ -507,7 +517,7 @@ void top::test_main(Harness& h) {
   uint32_t capture_base = counters.read(kCntCaptureSat).value;
   uint64_t first_frame = 0;
   const int64_t idle_offset = int64_t(int32_t(counters.last(kPerfIdle) - counters.last(kPerfCycles)));
-  counters.enable(true);
+  counters.enable_now();
   counters.keep_pace(kPerfIdle, idle_offset);
   h.acquire(kAngles, kRows, kRows, saturating, false, [&h, &first_frame](int i) {
     if (i == 0) first_frame = h.frames().frames();
@@ -526,7 +536,7 @@ void top::test_main(Harness& h) {
     uint64_t stop = h.cycle();
     counters.observe("stopped counters", 100000, [&h, stop] { return h.cycle() > stop + 1500; });
     for (int i = 0; i < 3; i++) counters.sweep();
-    counters.enable(true);
+    counters.enable_now();
     counters.keep_pace(kPerfIdle, idle_offset);
   }
   counters.observe("capture", 400000, [&h] { return h.frames().idle(); });
@@ -575,7 +585,7 @@ void top::test_main(Harness& h) {
 
   // Stopped: the causes add up to PERF_CYCLES exactly
   h.quiesce();
-  counters.enable(false);
+  counters.disable_at(h.cycle());
   h.wait_cycles(16);
   for (int i = 0; i < 3; i++) counters.sweep();
 
@@ -588,11 +598,11 @@ void top::test_main(Harness& h) {
   h.wait_cycles(wrap - h.cycle() - 2);
   h.core_reset();
   counters.core_reset();
-  counters.enable(true);
+  counters.enable_now();
   counters.keep_pace(kPerfIdle, 0);
   counters.observe("PERF_CYCLES past its first wrap after the core reset", 200000,
                    [&counters] { return counters.last(kPerfCycles) > kWrap + 3000; });
-  counters.enable(false);
+  counters.disable_at(h.cycle());
   h.wait_cycles(16);
   counters.sweep();
 
