@@ -125,11 +125,13 @@ class CounterReads {
       }
       return;
     }
-    uint32_t low = uint32_t(first.value + (from - first.cycle));
-    uint32_t high = uint32_t(first.value + (to - first.cycle));
-    if (enabled_ && settled(first.cycle) && uint32_t(total - low) > high - low) {
-      h_.log().error("causes read in cycles %llu to %llu add up to %u, PERF_CYCLES ran from %u to %u then",
-                     ull(from), ull(to), total, low, high);
+    // Both relative to the first read of PERF_CYCLES, so that a wrap between is harmless
+    uint64_t ahead = uint32_t(total - first.value);
+    uint64_t low = from - first.cycle;
+    uint64_t high = to - first.cycle;
+    if (enabled_ && settled(first.cycle) && (ahead < low || ahead > high)) {
+      h_.log().error("causes read in cycles %llu to %llu add up to 0x%08x, PERF_CYCLES ran from 0x%08x to 0x%08x then",
+                     ull(from), ull(to), total, uint32_t(first.value + low), uint32_t(first.value + high));
     }
   }
 
@@ -418,12 +420,12 @@ class CounterReads {
       int64_t rows = frame - int64_t(capture_first_) + 1;
       return uint64_t(std::clamp<int64_t>(rows, 0, int64_t(capture_rows_)));
     };
-    uint32_t high = capture_base_ + uint32_t(capture_per_frame_ * rows_by(int64_t(s.frames)));
-    uint32_t low = capture_base_ +
-                   uint32_t(capture_per_frame_ * rows_by(int64_t(s.frames) - capture_window(h_.small())));
-    if (uint32_t(s.value - low) > high - low) {
-      h_.log().error("CNT_CAPTURE_SAT 0x%08x at frame %llu, expected 0x%08x to 0x%08x", s.value, ull(s.frames), low,
-                     high);
+    uint64_t counted = uint32_t(s.value - capture_base_);
+    uint64_t high = capture_per_frame_ * rows_by(int64_t(s.frames));
+    uint64_t low = capture_per_frame_ * rows_by(int64_t(s.frames) - capture_window(h_.small()));
+    if (counted < low || counted > high) {
+      h_.log().error("CNT_CAPTURE_SAT 0x%08x at frame %llu, expected 0x%08x to 0x%08x", s.value, ull(s.frames),
+                     uint32_t(capture_base_ + low), uint32_t(capture_base_ + high));
     }
   }
 
