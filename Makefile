@@ -107,13 +107,23 @@ formal:
 mutants:
 	@bash dv/mutants/run.sh -b $(BUILD)
 
-# Verilate and compile one testbench: $(1) top module, $(2) size, $(3) its own sources
+# Verilator concatenates its C++ into one file per build job. At full size such a
+# file held the compiler for minutes at several gigabytes, so full-size builds
+# compile every file on its own, at about 300 MB each and about the same CPU time.
+OUTPUT_GROUPS_small = $(JOBS)
+OUTPUT_GROUPS_full = 0
+
+# Verilate and compile one testbench: $(1) top module, $(2) size, $(3) its own sources.
+# The compile runs after Verilator has exited, because at full size Verilator holds
+# 5 to 6 GB until it ends.
 define bench_recipe
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $(@D) -o $(@F) --top-module $(1) \
-	  -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) $(3) $(MODEL_SRC) \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	{ $(VERILATOR) --cc --exe --main $(VFLAGS) --output-groups $(OUTPUT_GROUPS_$(2)) -j $(JOBS) \
+	    -Mdir $(@D) -o $(@F) --top-module $(1) \
+	    -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) $(3) $(MODEL_SRC) \
+	  && $(MAKE) -C $(@D) -f V$(1).mk -j $(JOBS); } > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "built in $$(( $$(date +%s) - start )) s with $(JOBS) jobs" >> $(@D)/build.log
 	$(if $(KEEP_OBJECTS),,@find $(@D) -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' \
 	  -o -name '*.h' -o -name '*.gch' -o -name '*.d' -o -name '*.mk' \) -delete)

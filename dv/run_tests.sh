@@ -56,15 +56,17 @@ for name in "$@"; do
 done
 
 # Builds longest first: full size, then the top level, then by number of runs. The
-# full-size top level gets half the cores. A full-size build holds about 3 GB, and
-# one with the whole interpolation array up to 14 GB, with compiler processes of
-# nearly 5 GB each.
+# full-size top level gets half the cores. A full-size build holds about 3 GB. The
+# full-size top level peaks at 5 GB in Verilator, since its files are compiled one
+# at a time once Verilator has exited. The datapath and slice builds, which hold
+# the whole interpolation array, are still given the 14 GB measured when their
+# files were compiled in a few large groups.
 mapfile -t queue < <(for bench in "${!bench_runs[@]}"; do
   rank=$(grep -c . <<<"${bench_runs[$bench]}")
   jobs=${TEST_BUILD_JOBS:-2}
   gb=1
   case $bench in
-    */full/top/*) rank=$((rank + 3000)) jobs=$((cores > 4 ? cores / 2 : 2)) gb=${TEST_ARRAY_BUILD_GB:-14} ;;
+    */full/top/*) rank=$((rank + 3000)) jobs=$((cores > 4 ? cores / 2 : 2)) gb=${TEST_TOP_BUILD_GB:-6} ;;
     */full/datapath/* | */full/interp_slice/*) rank=$((rank + 2000)) gb=${TEST_ARRAY_BUILD_GB:-14} ;;
     */full/*) rank=$((rank + 2000)) gb=${TEST_FULL_BUILD_GB:-3} ;;
     */top/*) rank=$((rank + 1000)) ;;
