@@ -113,6 +113,11 @@ mutants:
 OUTPUT_GROUPS_small = $(JOBS)
 OUTPUT_GROUPS_full = 0
 
+# The full-size top-level model runs on TOP_THREADS threads, to shorten the longest
+# run of make test (top_compound at full size)
+TOP_THREADS ?= 2
+TOP_VFLAGS_full = $(if $(filter-out 1,$(TOP_THREADS)),--threads $(TOP_THREADS))
+
 # Verilate and compile one testbench: $(1) top module, $(2) size, $(3) its own sources.
 # The compile runs after Verilator has exited, because at full size Verilator holds
 # 5 to 6 GB until it ends.
@@ -137,7 +142,7 @@ $(foreach n,$(UNIT_NAMES),$(foreach s,full small,$(eval $(call unit_rule,$(n),$(
 
 define top_rule
 $(BUILD)/$(1)/top/Vtb_top: $(TOP_SRC) $(wildcard dv/top/* dv/accuracy/*.h) $(BENCH_DEPS)
-	$$(call bench_recipe,tb_top_harness,$(1),dv/top/tb_top_harness.sv $(TOP_SRC))
+	$$(call bench_recipe,tb_top_harness,$(1),$(TOP_VFLAGS_$(1)) dv/top/tb_top_harness.sv $(TOP_SRC))
 endef
 $(foreach s,full small,$(eval $(call top_rule,$(s))))
 
@@ -158,6 +163,10 @@ include tools/tools.mk
 
 clean:
 	rm -rf $(BUILD)
+
+# A variable's value, for the scripts
+print-%:
+	@echo $($*)
 
 # Image quality measured on the full-size RTL: the accuracy scenes through the block,
 # checked bit for bit against both models. Simulating every scene takes many minutes,

@@ -17,6 +17,9 @@ cores=${TEST_CORES:-$(nproc)}
 memory=${TEST_MEMORY_GB:-20}
 started=$SECONDS
 
+# The full-size top-level model runs on this many threads, each taking a core
+top_threads=${TEST_TOP_THREADS:-$(make -s --no-print-directory print-TOP_THREADS)}
+
 # Work list. At full size only the tests of dv/ci_full.txt run, their first seed,
 # because full-size runs take minutes to hours; -f runs every other full-size seed
 # and nothing at the reduced size. Coverage runs every size and seed of the unit
@@ -48,9 +51,11 @@ for name in "$@"; do
     label_bench[$label]=$bench
     mkdir -p "$build/$size/$name"
     run_gb=$([ "$size" = full ] && echo 1 || echo 0)
+    run_cores=1
+    [[ $bench == */full/top/* ]] && run_cores=$top_threads
     for seed in "${seeds[@]}"; do
       rm -f "$build/$size/$name/run.$seed.rc"
-      bench_runs[$bench]+="1 $run_gb run_seed $bench $name $size $seed"$'\n'
+      bench_runs[$bench]+="$run_cores $run_gb run_seed $bench $name $size $seed"$'\n'
     done
   done
 done
@@ -75,7 +80,7 @@ mapfile -t queue < <(for bench in "${!bench_runs[@]}"; do
 done | sort -k1,1nr -k5 | cut -d' ' -f2-)
 
 build_bench() {
-  make -s --no-print-directory BUILD="$build" JOBS="$job_cores" \
+  make -s --no-print-directory BUILD="$build" JOBS="$job_cores" TOP_THREADS="$top_threads" \
     $([ $coverage -eq 1 ] && echo COVERAGE=1) "$1" >>"$build/make.log" 2>&1
 }
 # The wall-clock limit is only a backstop for a simulator that stops advancing, because
