@@ -107,13 +107,28 @@ formal:
 mutants:
 	@bash dv/mutants/run.sh -b $(BUILD)
 
-# Verilate and compile one testbench: $(1) top module, $(2) size, $(3) its own sources
+# Verilator concatenates its C++ into one file per build job. At full size such a
+# file held the compiler for minutes at several gigabytes, so full-size builds
+# compile every file on its own, at about 300 MB each and about the same CPU time.
+OUTPUT_GROUPS_small = $(JOBS)
+OUTPUT_GROUPS_full = 0
+
+# The full-size top-level model runs on TOP_THREADS threads, to shorten the longest
+# run of make test (top_compound at full size)
+TOP_THREADS ?= 2
+TOP_VFLAGS_full = $(if $(filter-out 1,$(TOP_THREADS)),--threads $(TOP_THREADS))
+
+# Verilate and compile one testbench: $(1) top module, $(2) size, $(3) its own sources.
+# The compile runs after Verilator has exited, because at full size Verilator holds
+# 5 to 6 GB until it ends.
 define bench_recipe
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	$(VERILATOR) --binary $(VFLAGS) -j $(JOBS) -Mdir $(@D) -o $(@F) --top-module $(1) \
-	  -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) $(3) $(MODEL_SRC) \
-	  > $(@D)/build.log 2>&1 || { tail -40 $(@D)/build.log; exit 1; }; \
+	{ $(VERILATOR) --cc --exe --main $(VFLAGS) --output-groups $(OUTPUT_GROUPS_$(2)) -j $(JOBS) \
+	    -Mdir $(@D) -o $(@F) --top-module $(1) \
+	    -F $(if $(filter small,$(2)),$(RTL_SMALL),$(RTL_FULL)) -F $(SIM_MODELS) $(3) $(MODEL_SRC) \
+	  && $(MAKE) -C $(@D) -f V$(1).mk -j $(JOBS); } > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }; \
 	echo "built in $$(( $$(date +%s) - start )) s with $(JOBS) jobs" >> $(@D)/build.log
 	$(if $(KEEP_OBJECTS),,@find $(@D) -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' \
 	  -o -name '*.h' -o -name '*.gch' -o -name '*.d' -o -name '*.mk' \) -delete)
@@ -127,7 +142,7 @@ $(foreach n,$(UNIT_NAMES),$(foreach s,full small,$(eval $(call unit_rule,$(n),$(
 
 define top_rule
 $(BUILD)/$(1)/top/Vtb_top: $(TOP_SRC) $(wildcard dv/top/* dv/accuracy/*.h) $(BENCH_DEPS)
-	$$(call bench_recipe,tb_top_harness,$(1),dv/top/tb_top_harness.sv $(TOP_SRC))
+	$$(call bench_recipe,tb_top_harness,$(1),$(TOP_VFLAGS_$(1)) dv/top/tb_top_harness.sv $(TOP_SRC))
 endef
 $(foreach s,full small,$(eval $(call top_rule,$(s))))
 
@@ -148,6 +163,10 @@ include tools/tools.mk
 
 clean:
 	rm -rf $(BUILD)
+
+# A variable's value, for the scripts
+print-%:
+	@echo $($*)
 
 # Image quality measured on the full-size RTL: the accuracy scenes through the block,
 # checked bit for bit against both models. Simulating every scene takes many minutes,

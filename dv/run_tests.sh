@@ -17,6 +17,9 @@ cores=${TEST_CORES:-$(nproc)}
 memory=${TEST_MEMORY_GB:-20}
 started=$SECONDS
 
+# The full-size top-level model runs on this many threads, each taking a core
+top_threads=${TEST_TOP_THREADS:-$(make -s --no-print-directory print-TOP_THREADS)}
+
 # Work list. At full size only the tests of dv/ci_full.txt run, their first seed,
 # because full-size runs take minutes to hours; -f runs every other full-size seed
 # and nothing at the reduced size. Coverage runs every size and seed of the unit
@@ -48,23 +51,27 @@ for name in "$@"; do
     label_bench[$label]=$bench
     mkdir -p "$build/$size/$name"
     run_gb=$([ "$size" = full ] && echo 1 || echo 0)
+    run_cores=1
+    [[ $bench == */full/top/* ]] && run_cores=$top_threads
     for seed in "${seeds[@]}"; do
       rm -f "$build/$size/$name/run.$seed.rc"
-      bench_runs[$bench]+="1 $run_gb run_seed $bench $name $size $seed"$'\n'
+      bench_runs[$bench]+="$run_cores $run_gb run_seed $bench $name $size $seed"$'\n'
     done
   done
 done
 
 # Builds longest first: full size, then the top level, then by number of runs. The
-# full-size top level gets half the cores. A full-size build holds about 3 GB, and
-# one with the whole interpolation array up to 14 GB, with compiler processes of
-# nearly 5 GB each.
+# full-size top level gets half the cores. A full-size build holds about 3 GB. The
+# full-size top level peaks at 5 GB in Verilator, since its files are compiled one
+# at a time once Verilator has exited. The datapath and slice builds, which hold
+# the whole interpolation array, are still given the 14 GB measured when their
+# files were compiled in a few large groups.
 mapfile -t queue < <(for bench in "${!bench_runs[@]}"; do
   rank=$(grep -c . <<<"${bench_runs[$bench]}")
   jobs=${TEST_BUILD_JOBS:-2}
   gb=1
   case $bench in
-    */full/top/*) rank=$((rank + 3000)) jobs=$((cores > 4 ? cores / 2 : 2)) gb=${TEST_ARRAY_BUILD_GB:-14} ;;
+    */full/top/*) rank=$((rank + 3000)) jobs=$((cores > 4 ? cores / 2 : 2)) gb=${TEST_TOP_BUILD_GB:-6} ;;
     */full/datapath/* | */full/interp_slice/*) rank=$((rank + 2000)) gb=${TEST_ARRAY_BUILD_GB:-14} ;;
     */full/*) rank=$((rank + 2000)) gb=${TEST_FULL_BUILD_GB:-3} ;;
     */top/*) rank=$((rank + 1000)) ;;
@@ -73,7 +80,7 @@ mapfile -t queue < <(for bench in "${!bench_runs[@]}"; do
 done | sort -k1,1nr -k5 | cut -d' ' -f2-)
 
 build_bench() {
-  make -s --no-print-directory BUILD="$build" JOBS="$job_cores" \
+  make -s --no-print-directory BUILD="$build" JOBS="$job_cores" TOP_THREADS="$top_threads" \
     $([ $coverage -eq 1 ] && echo COVERAGE=1) "$1" >>"$build/make.log" 2>&1
 }
 # The wall-clock limit is only a backstop for a simulator that stops advancing, because
