@@ -6,6 +6,9 @@ namespace top { inline namespace top_compound { void test_main(Harness& h); } }
 
 namespace {
 
+constexpr double kMaxCyclesPerAngle = 22470.0;
+constexpr double kMinBusy = 0.90;
+
 std::string format(const char* f, double a, double b = 0, double c = 0, double d = 0) {
   char text[256];
   std::snprintf(text, sizeof(text), f, a, b, c, d);
@@ -108,6 +111,19 @@ void top::test_main(Harness& h) {
     h.log().error("PERF_ANGLES moved by %u over %d angles", after.angles - before.angles, angles);
   }
   if (busy > double(elapsed)) h.log().error("PERF_BUSY moved by more than the elapsed cycles");
+
+  // Throughput targets, at full size only: the reduced build's bands wait for their
+  // delay tables (known issue), so there the figures are printed but not asserted
+  if (!h.small()) {
+    double per_angle = double(elapsed) / angles;
+    if (per_angle > kMaxCyclesPerAngle) {
+      h.log().error("%.0f cycles per angle captured ahead, above %.0f", per_angle, kMaxCyclesPerAngle);
+    }
+    if (busy < kMinBusy * double(elapsed)) {
+      h.log().error("array busy %.1f%% captured ahead, below %.0f%%", 100.0 * busy / double(elapsed),
+                    100.0 * kMinBusy);
+    }
+  }
   if (after.busy - before.busy < uint32_t(angles * ideal)) {
     h.log().error("PERF_BUSY moved by %u, below the %d band cycles of %d angles", after.busy - before.busy,
                   angles * ideal, angles);
