@@ -523,6 +523,128 @@ first shown by a test that failed, then fixed.
      - low
      - Renamed, moved to the end of the module, and completed.
      - ``make lint`` with no warning; ``delay_sqrt`` and ``delay_gen`` unit tests
+   * - 47
+     - ``top_compound`` at full size, second seed: 22,304 cycles per angle and 91.8%
+       busy, waiting 13,671 cycles for RF rows. The memory model had drawn the RF
+       port's ``RVALID`` at 57% of cycles, while the 6,188 reads of 16 beats need
+       60.4% of the channel over the ensemble's band cycles. Seeds 4, 6 and 8 drew
+       50%, 51% and 47% and would miss the target whatever the scheduler did.
+     - medium
+     - The model draws ``RVALID`` and ``WREADY`` from 70% to 95%, the share the
+       block may use, at every backpressure level. The scheduler is unchanged.
+     - ``top_compound`` at eight full-size seeds, ``top_stream`` and ``top_gsps``
+       at three (``make test-full``)
+   * - 48
+     - ``top_compound`` printed its cycles per angle and busy share at full size
+       but asserted neither target, so a slowdown to 30,000 cycles per angle would
+       have passed, and no test of ``make test`` asserted a throughput target.
+     - high
+     - Both targets are asserted at full size.
+     - ``top_compound`` at full size (``make test``, seed 1; ``make test-full``,
+       seeds 2 to 8)
+   * - 49
+     - The 32-bit error and performance counters of the register file, the record's
+       ensemble number and its cycle field (a 32-bit difference of a free-running
+       count) each added in one stage, against the rule of one 24-bit add per stage.
+     - low
+     - A split counter with a registered carry between 16-bit halves, whose view
+       adds the pending carry, so a read is exact and never torn. Each ensemble
+       slot counts its own cycles.
+     - ``regs`` unit test, reads at every distance around a carry out of the low
+       half; the counter's proof in ``make formal``; ``top_counter_reads`` (new)
+   * - 50
+     - The capture equalizer added its 29-bit sums in one frame-clock stage each.
+     - low
+     - Added in halves split at bit 24 with registered carries, within the same
+       five stages.
+     - ``capture`` unit test at both sizes
+   * - 51
+     - The square-root operands of the delay table builder and the scheduler's
+       range were declared as 26-bit sums. Their operands take 24 and 20 bits, so
+       the carry chain was 24 bits, but the code did not show it.
+     - low
+     - Both are written as one 24-bit add with its carry, with an elaboration
+       check of the operand widths.
+     - ``delay_gen``, ``delay_sqrt`` and ``sched`` unit tests
+   * - 52
+     - The delay table builder counted the 32 aperture compares in one stage, a
+       tree of about five adds, and two row registers did a subtract and an add in
+       one stage.
+     - low
+     - The compares form a thermometer code, because the thresholds never fall as
+       m grows, so the half-width is decoded from its edge, with an assertion that
+       the code is a thermometer. The row registers became increments.
+     - ``delay_gen`` unit test (every half-width from 0 to 32 against the model);
+       the assertion fired on a non-monotonic table planted in a copy
+   * - 53
+     - The descriptor engine added its 40-bit descriptor and record addresses in one
+       stage, and its band-span check held two 30-bit adds, a 38-bit add and a
+       38-bit running maximum.
+     - low
+     - Addresses are added as 24 low bits and a registered carry into the high
+       bits (the bases are 4 KiB aligned, so a split at the page would leave a 28-bit
+       add). The check works on 15-bit halves and rounded row counts, and its verdict
+       comes in the same cycle as before.
+     - ``desc`` unit test at both sizes; the top-level tests
+   * - 54
+     - The interpolation slice added the rounding constant of each tap product
+       (26 bits) and of the weight product (30 bits) in the product's own stage.
+     - low
+     - The rounding bit is carried into the next add, and the tap sum's rounding
+       is a constant leaf of its tree. The latency stays 14 cycles.
+     - ``interp_slice`` and ``datapath`` unit tests at both sizes
+   * - 55
+     - The interpolation array missed the synthesis tool's layout estimate by 1 ps
+       at full size, at a delay bit entering the kept slice.
+     - low
+     - The slice registers both columns' delays at its input with its column select.
+     - ``make synth-unit UNIT=cbf_interp_array`` at full size
+   * - 56
+     - The capture writer's entry ready drove about 1,850 flop enables of capture
+       and the FIFO read through logic, a path timed only in the reduced block.
+     - medium
+     - The ready comes from a skid register with no added latency.
+     - ``capture_writer`` unit test at both sizes (assertion on the held entry);
+       ``make synth-unit`` of both units
+   * - 57
+     - The engine's hold of the scheduler's intake was a few gates behind registers
+       of the image port and the engine, timed only in the reduced block.
+     - low
+     - The hold is a flop in the engine, fed by the failing response in its
+       handshake cycle, so it starts in the same cycle as before.
+     - ``desc`` unit test (the hold in both cycles after the response);
+       ``top_cpl_error_waiting``; ``sched`` unit test, phase ``hold``
+   * - 58
+     - About twenty unit outputs have logic behind their last register. At full
+       size the block is synthesized unit by unit, so these paths are never timed
+       whole there. At 64 channels the whole block misses the synthesis tool's
+       layout estimate on one of them (the scheduler's ticket into the ring's free
+       count).
+     - medium
+     - Not fixed. The outputs are listed in the architecture (Timing between
+       units). Budgets at both ends were tried and not adopted, because most units
+       then missed their layout estimates and no split served the ring, the
+       scheduler and the engine together. Registering the ring's lookups and
+       discard ready is the proposed fix.
+     - ``make synth`` at 32 and 64 channels by eight depths (``rtl/cbf_ch32.f``,
+       ``rtl/cbf_ch64.f``)
+   * - 59
+     - No top-level test streams enough ensembles to fill the 64-slot ring, so a
+       beamformer slower than 20 kHz PRF would drop nothing within the runs, and
+       the check of no drop could not fail through throughput.
+     - medium
+     - Not fixed yet. A stream longer than the ring, with the acquisitions held
+       after each record not growing, would cover it.
+     - not written yet
+   * - 60
+     - ``top_stream`` divides the block's own ``PERF_BUSY`` by a window measured at
+       the ports and bounds it only from below, and ``top_gsps`` never compares
+       ``PERF_CYCLES`` with the cycles the testbench counted, so an over-counting
+       busy counter would pass both.
+     - medium
+     - Not fixed yet. ``PERF_CYCLES`` is now checked exactly against the
+       testbench's cycles in ``top_counter_reads``.
+     - ``top_counter_reads`` for ``PERF_CYCLES``; the busy bound not written yet
 
 The reviewers also noted, without a change: the flop form of the single-port RAM
 keeps its read data across a write, where the macro's model does not, and no
