@@ -318,7 +318,8 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
    * - ``top_compound``
      - both
      - 8-angle compounding at 20 kHz PRF under random backpressure, and ensembles
-       captured ahead, with throughput figures
+       captured ahead, whose cycles per angle (at most 22,470) and busy share (at
+       least 90%) are asserted at full size
    * - ``top_stream``
      - both
      - back-to-back 8-angle ensembles at 20 kHz PRF under backpressure with no
