@@ -617,9 +617,7 @@ first shown by a test that failed, then fixed.
    * - 58
      - About twenty unit outputs have logic behind their last register. At full
        size the block is synthesized unit by unit, so these paths are never timed
-       whole there. At 64 channels the whole block misses the synthesis tool's
-       layout estimate on one of them (the scheduler's ticket into the ring's free
-       count).
+       whole there.
      - medium
      - Not fixed. The outputs are listed in the architecture (Timing between
        units). Budgets at both ends were tried and not adopted, because most units
