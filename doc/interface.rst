@@ -1046,7 +1046,8 @@ Settled cases
        port, two cycles before ``STATUS.HALTED`` is set. The descriptor waiting to
        start and every later one wait for ``CTRL.RESUME``, even when all their
        acquisitions have arrived and even when the failed record handed its entry
-       back
+       back. A core reset ends this hold, and from the first cycle after the reset
+       nothing holds an ensemble back until the next failing record response or halt
    * - ``CNT_DISCARDED``
      - counts only acquisitions that hold a slot; ``IRQ_STATUS.DISCARD`` is set when
        at least one is counted

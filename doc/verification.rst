@@ -278,7 +278,8 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - both
      - descriptor engine and image port: checks, banks, epochs, record order, a
        completion ring that fills up, and the ticket hold from the cycle after a
-       failed record response's handshake until ``HALTED``
+       failed record response's handshake until ``HALTED``, with no hold outside a
+       halt from the first cycle after every reset until a record response fails
    * - ``interp_slice``
      - both
      - every slice and depth against the model's delay, filter and apodization

@@ -396,6 +396,21 @@ module tb_desc;
   end
   /* verilator lint_on BLKSEQ */
 
+  // Failed record response since reset
+  logic record_failed_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_failed_r <= 1'b0;
+    end else if (rec_resp_valid && rec_resp_error) begin
+      record_failed_r <= 1'b1;
+    end
+  end
+
+  // From the first cycle after every reset, tickets are held only while halted until a
+  // record response fails
+  assert property (@(posedge clk) disable iff (!rst_n) !record_failed_r |-> !ticket_hold || halted);
+
   // Tickets are held whenever halted, and from the cycle after a failed record response's
   // handshake on the image port until HALTED is set two cycles later
   assert property (@(posedge clk) disable iff (!rst_n) halted |-> ticket_hold);
