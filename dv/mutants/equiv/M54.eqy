@@ -2,8 +2,6 @@
 # running maximum the mutant loads the maximum with its own value, so the register
 # holds the same bits in both builds. rows_above itself differs on a tie, so it is
 # left unmatched and the proof compares the maximum.
-# The thousands of partitions go to SAT induction first, which closes each in a
-# fraction of the time of an sby run, and sby takes any that it leaves open.
 [gold]
 read_slang @DEFINES@ --ignore-assertions --keep-hierarchy --top cbf_desc_check @GOLD@/cbf_pkg.sv @GOLD@/cbf_desc_pkg.sv @GOLD@/cbf_desc_check.sv
 prep -top cbf_desc_check
@@ -17,10 +15,6 @@ dffunmap
 [match cbf_desc_check]
 gold-nomatch rows_above
 gate-nomatch rows_above
-
-[strategy sat]
-use sat
-depth 2
 
 [strategy sby]
 use sby

@@ -1,9 +1,7 @@
 # M58 against the clean delay build, at the small size only. Its two depths leave the
 # row offset one bit wide, and step - 1 and step + 1 agree in that bit. At the full
 # size the two differ, so this proof says nothing there.
-# Every partition goes to SAT induction first, which closes each in a
-# fraction of the time of an sby run, and sby takes any that it leaves open.
-# The window index table is read as a ROM, which neither engine takes, so it is
+# The window index table is read as a ROM, which the solver flow does not take, so it is
 # mapped to logic on both sides.
 [gold]
 read_slang @DEFINES@ --ignore-assertions --keep-hierarchy --top cbf_delay_build @GOLD@/cbf_pkg.sv @GOLD@/cbf_delay_sqrt.sv @GOLD@/cbf_delay_build.sv
@@ -16,10 +14,6 @@ read_slang @DEFINES@ --ignore-assertions --keep-hierarchy --top cbf_delay_build 
 prep -top cbf_delay_build
 memory_map
 dffunmap
-
-[strategy sat]
-use sat
-depth 2
 
 [strategy sby]
 use sby
