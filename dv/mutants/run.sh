@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs the mutants of dv/mutants/mutants.csv against their unit tests at the small size.
+# Runs the mutants of dv/mutants/mutants.csv against their unit tests at the small size,
+# or at full size where the row's test is written NAME@full.
 # Usage: run.sh [-j JOBS] [-b BUILD] [-r] [ID...]
 #   -j  mutants built and run at once (default 4)
 #   -b  build folder; the clean tests are built in it as by "make test", each mutant in
@@ -30,8 +31,8 @@ rows=$(python3 dv/mutants/table.py rows "$@") || exit 2
 
 # Runs every seed of a test binary; prints pass, killed, timeout or crash
 run_seeds() {
-  local bin=$1 test=$2 log_dir=$3 seed rc
-  for seed in $(cat "dv/unit/$test/SEEDS" 2>/dev/null || echo 1); do
+  local bin=$1 test=$2 log_dir=$3 size=${4:-small} seed rc
+  for seed in $(cat "dv/unit/$test/SEEDS.$size" 2>/dev/null || cat "dv/unit/$test/SEEDS" 2>/dev/null || echo 1); do
     timeout "$seconds" "$bin" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
       >"$log_dir/run.$seed.log" 2>&1
     rc=$?
@@ -59,32 +60,36 @@ export -f run_seeds
 
 # Clean test: it must build and pass, or its mutants prove nothing
 baseline() {
-  local test=$1 bin="$build/small/$1/Vtb_$1"
+  local label=$1 test=${1%@*} size=small
+  [ "$label" != "$test" ] && size=${label#*@}
+  local bin="$build/$size/$test/Vtb_$test"
   if ! make -s --no-print-directory BUILD="$build" JOBS="$make_jobs" "$bin" >/dev/null 2>&1; then
-    echo "$test build error"
+    echo "$label build error"
     return
   fi
-  echo "$test $(run_seeds "$bin" "$test" "$build/small/$test")"
+  echo "$label $(run_seeds "$bin" "$test" "$build/$size/$test" "$size")"
 }
 export -f baseline
 
 mutant() {
-  local id=$1 test=$2 dir="$build/mutant/$1" place result
+  local id=$1 test=${2%@*} size=small dir="$build/mutant/$1" place result list
+  [ "$2" != "$test" ] && size=${2#*@}
+  list=$([ "$size" = full ] && echo cbf.f || echo cbf_small.f)
   rm -rf "$dir"
   mkdir -p "$dir"
   place=$(python3 dv/mutants/table.py apply "$id" "$dir")
   if [ "$place" = gone ]; then
     result="line gone"
-  elif ! slang --top cbf_top -F "$dir/rtl/cbf_small.f" -F dv/sim_models.f --error-limit 5 \
+  elif ! slang --top cbf_top -F "$dir/rtl/$list" -F dv/sim_models.f --error-limit 5 \
     >"$dir/slang.log" 2>&1; then
     # The simulator accepts some designs that the language refuses, such as a
     # constant index past an array's end, so slang judges the build as well
     result="build error (slang)"
   elif ! make -s --no-print-directory BUILD="$dir" JOBS="$make_jobs" RTL_SMALL="$dir/rtl/cbf_small.f" \
-    "$dir/small/$test/Vtb_$test" >"$dir/make.log" 2>&1; then
+    RTL_FULL="$dir/rtl/cbf.f" "$dir/$size/$test/Vtb_$test" >"$dir/make.log" 2>&1; then
     result="build error"
   else
-    result=$(run_seeds "$dir/small/$test/Vtb_$test" "$test" "$dir/small/$test")
+    result=$(run_seeds "$dir/$size/$test/Vtb_$test" "$test" "$dir/$size/$test" "$size")
     if [ "$result" = pass ] && [ -f "dv/mutants/equiv/$id.eqy" ]; then
       result="survived, $(EQY_JOBS=$make_jobs bash dv/mutants/equiv.sh "$build" "$id")"
       [ "$result" = "survived, proved equivalent by eqy" ] && result="equivalent (eqy)"
@@ -96,7 +101,7 @@ mutant() {
     fi
   fi
   printf '%s\t%s\n' "$id" "$result" >"$dir/result"
-  printf '%s %-15s %s\n' "$id" "$test" "$result"
+  printf '%s %-15s %s\n' "$id" "$2" "$result"
 }
 export -f mutant
 
