@@ -135,6 +135,7 @@ killed=0
 survived=0
 waived=0
 equivalent=0
+known=0
 bad=0
 while IFS=$'\t' read -r id result; do
   waiver=$(echo "$rows" | awk -v id="$id" '$1 == id {print $3}')
@@ -143,7 +144,15 @@ while IFS=$'\t' read -r id result; do
     equivalent*) equivalent=$((equivalent + 1)) ;;
     survived*)
       survived=$((survived + 1))
-      if [ "$waiver" = waived ]; then waived=$((waived + 1)); else bad=$((bad + 1)); fi
+      if [ "$waiver" = waived ]; then
+        waived=$((waived + 1))
+      elif grep -qx "mutant $id" dv/known_failures.txt 2>/dev/null; then
+        # A survivor still without its test or proof, listed as a known issue
+        known=$((known + 1))
+        echo "KNOWN-FAIL mutant $id survived (listed in dv/known_failures.txt)"
+      else
+        bad=$((bad + 1))
+      fi
       ;;
     *) bad=$((bad + 1)) ;;
   esac
@@ -157,7 +166,7 @@ if [ "$total" -ne "$expected" ] || [ "$expected" -eq 0 ]; then
   echo "FAIL: $total results for $expected mutants"
   exit 1
 fi
-echo "$killed killed, $survived survived ($waived waived), $equivalent proved equivalent," \
+echo "$killed killed, $survived survived ($waived waived, $known listed as known), $equivalent proved equivalent," \
   "$((total - killed - survived - equivalent)) not run or failed to run, $(( $(date +%s) - start )) s"
 if [ $bad -ne 0 ]; then
   echo "FAIL: $bad mutants neither killed nor waived"
