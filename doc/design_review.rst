@@ -644,6 +644,38 @@ first shown by a test that failed, then fixed.
        testbench's cycles in ``top_counter_reads``.
      - ``top_counter_reads`` for ``PERF_CYCLES``; the busy bound not written yet
 
+   * - 61
+     - ``.ci/run`` from a clean clone took 181 minutes of CPU time at release 1.0,
+       more than a 2-core machine can give within CI's 120 minutes, and its serial
+       path held the full-size build and a 1,234 s single-threaded ``top_compound``
+       run.
+     - medium
+     - Verilator runs before the compiler, full-size testbenches compile file by
+       file, and the full-size top-level model runs on two threads.
+     - ``.ci/run``, timed (README, Known issues)
+   * - 62
+     - The drawn mutant M58 changes a one-bit row offset at the reduced size in a way
+       that leaves its value unchanged there, so the delay generator test at that
+       size cannot catch it, while at full size it is a real fault.
+     - low
+     - A mutant row can name its test at full size (``delay_gen@full``), and M58 runs
+       there.
+     - ``make mutants`` (M58 killed at full size)
+   * - 63
+     - The drawn mutant M53 raises the engine's hold of the scheduler's intake for
+       the first cycle after reset, and no test looked at the hold then.
+     - low
+     - The specification states the hold after reset, and the ``desc`` test checks
+       it from the first cycle after every reset.
+     - ``desc`` unit test; ``make mutants`` (M53 killed)
+   * - 64
+     - The drawn mutant M54 is equivalent (a tie in a running maximum writes the same
+       value), and its proof over the whole descriptor check costs about 70
+       CPU-minutes.
+     - low
+     - Not fixed. Listed as a known issue until a cheaper proof is found.
+     - not proved
+
 The reviewers also noted, without a change: the flop form of the single-port RAM
 keeps its read data across a write, where the macro's model does not, and no
 instance uses it; the capture writer and the RF write port drive some registered
