@@ -643,7 +643,6 @@ first shown by a test that failed, then fixed.
      - Not fixed yet. ``PERF_CYCLES`` is now checked exactly against the
        testbench's cycles in ``top_counter_reads``.
      - ``top_counter_reads`` for ``PERF_CYCLES``; the busy bound not written yet
-
    * - 61
      - ``.ci/run`` from a clean clone took 181 minutes of CPU time at release 1.0,
        more than a 2-core machine can give within CI's 120 minutes, and its serial
