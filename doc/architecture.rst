@@ -458,7 +458,9 @@ Takes ``i_valid``, ``i_ctx`` and ``i_sum`` and gives ``o_valid``, ``o_ctx`` and
 ``acc_t [NUM_DEPTHS-1:0][1:0] o_pix`` for the beats of ``ROLE_LAST`` and
 ``ROLE_ONLY`` bands only. The tile is addressed by ``tile_band`` and the column. A
 pass's write of a pixel always lands before the next pass reads it, also when a
-tile has one band and the next band follows back to back.
+tile has one band and the next band follows back to back. ``o_valid`` has a flop of
+its own, set from the band's role in stage 4, so the output stage takes it straight
+from a register.
 
 Output stage (``cbf_out``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

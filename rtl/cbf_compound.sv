@@ -226,11 +226,16 @@ module cbf_compound
     s4_line_new[slot_index(s4_place_r.slot)*PAIR_BITS+:PAIR_BITS] = s4_pix;
   end
 
+  // A pixel leaves with the last band of its line, flagged from stage 4
+  logic out_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s5_valid_r <= 1'b0;
+      s5_valid_r  <= 1'b0;
+      out_valid_r <= 1'b0;
     end else begin
-      s5_valid_r <= s4_valid_r;
+      s5_valid_r  <= s4_valid_r;
+      out_valid_r <= s4_valid_r && s4_ctx_r.band.role inside {ROLE_LAST, ROLE_ONLY};
     end
   end
 
@@ -281,9 +286,8 @@ module cbf_compound
   assign rd_line = rd_data[bank_index(s2_place_r.line.bank)][deep_index(s2_place_r.line.deep)];
 
   // Outputs
-  assign o_valid = s5_valid_r &&
-      (s5_ctx_r.band.role == ROLE_LAST || s5_ctx_r.band.role == ROLE_ONLY);
-  assign o_ctx = s5_ctx_r;
+  assign o_valid = out_valid_r;
+  assign o_ctx   = s5_ctx_r;
 
   always_comb begin
     for (int d = 0; d < NUM_DEPTHS; d++) begin
@@ -366,6 +370,11 @@ module cbf_compound
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> o_ctx.band.role inside {ROLE_LAST, ROLE_ONLY})
   else $error("cbf_compound: output of a band that keeps accumulating");
+
+  a_output_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid == (s5_valid_r && s5_ctx_r.band.role inside {ROLE_LAST, ROLE_ONLY}))
+  else $error("cbf_compound: output valid differs from stage 5");
 `endif
 
 endmodule
