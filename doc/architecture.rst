@@ -657,7 +657,9 @@ command that is still crossing has completed. A ``DISARM`` while
 arming is held until the ``ARM`` has completed and then sent. At most two epochs are
 open at the core side (launched, end mark not yet passed on). A third arming waits
 with ``i_arm_hold``, because the descriptor engine frees the oldest epoch's
-coefficient set only after the writer has reported that epoch's end.
+coefficient set only after the writer has reported that epoch's end. ``o_arming``
+is a flop loaded with the next state of the command registers, so it shows the
+arming in the same cycles as they do.
 
 A frame-domain reset loses what was in the frame pipeline and whatever command was
 crossing. The core side repairs the stream with entries of its own once the drain is

@@ -142,6 +142,15 @@ module cbf_capture
   logic                     link_r;
   logic                     sent_r;
   logic                     sent_arm_r;
+  logic                     armed_nxt;
+  logic                     pending_arm_nxt;
+  logic                     pending_disarm_nxt;
+  logic                     disarm_held_nxt;
+  logic                     go_seen_nxt;
+  logic                     end_due_nxt;
+  logic                     sent_nxt;
+  logic                     sent_arm_nxt;
+  logic                     arming_r;
   logic                     cmd_done;
   cmd_t                     cmd_core;
   logic                     arm_take;
@@ -353,7 +362,7 @@ module cbf_capture
   // by the marks as if the ARM had been sent and lost, so the outcome depends only on
   // when the epoch started. An epoch start seen with the link down goes ahead once
   // the link is up again.
-  assign o_arming = pending_arm_r || (sent_r && sent_arm_r) || disarm_held_r;
+  assign o_arming = arming_r;
   assign o_armed = armed_r;
   assign arm_take = i_arm && !o_arming;
   assign disarm_take = i_disarm && !i_arm && ((o_arming && !disarm_held_r) || armed_r);
@@ -388,6 +397,66 @@ module cbf_capture
     else link_r <= rd_link;
   end
 
+  always_comb begin
+    armed_nxt = armed_r;
+    pending_arm_nxt = pending_arm_r;
+    pending_disarm_nxt = pending_disarm_r;
+    disarm_held_nxt = disarm_held_r;
+    go_seen_nxt = go_seen_r;
+    end_due_nxt = end_due_r;
+    sent_nxt = sent_r;
+    sent_arm_nxt = sent_arm_r;
+    if (cmd_done) begin
+      sent_nxt = 1'b0;
+      if (sent_arm_r) armed_nxt = !pending_disarm_r;
+      else if (!pending_arm_r) disarm_held_nxt = 1'b0;
+    end
+    if (i_arm_go) go_seen_nxt = 1'b1;
+    if (launch_arm) begin
+      sent_nxt        = 1'b1;
+      sent_arm_nxt    = 1'b1;
+      pending_arm_nxt = 1'b0;
+      go_seen_nxt     = 1'b0;
+      end_due_nxt     = 1'b0;
+    end
+    if (launch_end) begin
+      sent_nxt     = 1'b1;
+      sent_arm_nxt = 1'b0;
+      end_due_nxt  = 1'b0;
+    end
+    if (launch_disarm) begin
+      sent_nxt           = 1'b1;
+      sent_arm_nxt       = 1'b0;
+      pending_disarm_nxt = 1'b0;
+    end
+    if (arm_take) begin
+      armed_nxt          = 1'b0;
+      pending_arm_nxt    = 1'b1;
+      pending_disarm_nxt = 1'b0;
+      end_due_nxt        = armed_r || pending_disarm_r;
+    end
+    if (disarm_take) begin
+      armed_nxt          = 1'b0;
+      pending_disarm_nxt = 1'b1;
+      disarm_held_nxt    = o_arming;
+    end
+    if (!rd_link) begin
+      armed_nxt   = 1'b0;
+      sent_nxt    = 1'b0;
+      end_due_nxt = 1'b0;
+      if (!pending_arm_r && !arm_take) begin
+        pending_disarm_nxt = 1'b0;
+        disarm_held_nxt    = 1'b0;
+      end
+    end
+    if (arm_drop || arm_cut) begin
+      pending_arm_nxt    = 1'b0;
+      pending_disarm_nxt = 1'b0;
+      disarm_held_nxt    = 1'b0;
+    end
+    if (arm_cut) go_seen_nxt = 1'b0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       armed_r          <= 1'b0;
@@ -398,56 +467,17 @@ module cbf_capture
       end_due_r        <= 1'b0;
       sent_r           <= 1'b0;
       sent_arm_r       <= 1'b0;
+      arming_r         <= 1'b0;
     end else begin
-      if (cmd_done) begin
-        sent_r <= 1'b0;
-        if (sent_arm_r) armed_r <= !pending_disarm_r;
-        else if (!pending_arm_r) disarm_held_r <= 1'b0;
-      end
-      if (i_arm_go) go_seen_r <= 1'b1;
-      if (launch_arm) begin
-        sent_r        <= 1'b1;
-        sent_arm_r    <= 1'b1;
-        pending_arm_r <= 1'b0;
-        go_seen_r     <= 1'b0;
-        end_due_r     <= 1'b0;
-      end
-      if (launch_end) begin
-        sent_r     <= 1'b1;
-        sent_arm_r <= 1'b0;
-        end_due_r  <= 1'b0;
-      end
-      if (launch_disarm) begin
-        sent_r           <= 1'b1;
-        sent_arm_r       <= 1'b0;
-        pending_disarm_r <= 1'b0;
-      end
-      if (arm_take) begin
-        armed_r          <= 1'b0;
-        pending_arm_r    <= 1'b1;
-        pending_disarm_r <= 1'b0;
-        end_due_r        <= armed_r || pending_disarm_r;
-      end
-      if (disarm_take) begin
-        armed_r          <= 1'b0;
-        pending_disarm_r <= 1'b1;
-        disarm_held_r    <= o_arming;
-      end
-      if (!rd_link) begin
-        armed_r   <= 1'b0;
-        sent_r    <= 1'b0;
-        end_due_r <= 1'b0;
-        if (!pending_arm_r && !arm_take) begin
-          pending_disarm_r <= 1'b0;
-          disarm_held_r    <= 1'b0;
-        end
-      end
-      if (arm_drop || arm_cut) begin
-        pending_arm_r    <= 1'b0;
-        pending_disarm_r <= 1'b0;
-        disarm_held_r    <= 1'b0;
-      end
-      if (arm_cut) go_seen_r <= 1'b0;
+      armed_r          <= armed_nxt;
+      pending_arm_r    <= pending_arm_nxt;
+      pending_disarm_r <= pending_disarm_nxt;
+      disarm_held_r    <= disarm_held_nxt;
+      go_seen_r        <= go_seen_nxt;
+      end_due_r        <= end_due_nxt;
+      sent_r           <= sent_nxt;
+      sent_arm_r       <= sent_arm_nxt;
+      arming_r         <= pending_arm_nxt || (sent_nxt && sent_arm_nxt) || disarm_held_nxt;
     end
   end
 
@@ -562,6 +592,11 @@ module cbf_capture
   a_arm_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_armed && o_arming))
   else $error("capture armed and arming at once");
+
+  a_arming_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_arming == (pending_arm_r || (sent_r && sent_arm_r) || disarm_held_r))
+  else $error("ARMING differs from the command state");
 
   a_go_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm_go |-> pending_arm_r && !go_seen_r)
