@@ -823,6 +823,10 @@ cycle it sees it, so the hold leaves the engine straight from a flop. To set tha
 flop in time, the image port hands the record response over in the cycle of its
 handshake, and the engine registers it for its record logic beside the hold.
 
+The engine's own outputs toward the image port, the register file and capture
+(``o_rec_valid``, ``o_busy``, ``o_arm_hold``) are flops loaded with the next value
+of the state they show, so they change in the same cycles as that state.
+
 The descriptor engine owns both configuration banks. It rewrites a bank only after
 the ``done`` of the last ensemble that used it. It writes the record of an ensemble
 once its ``done`` has arrived and every image write response of its tag is back,

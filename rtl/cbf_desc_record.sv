@@ -84,6 +84,8 @@ module cbf_desc_record
 
   // Open ensembles
   active_count_t                                  active_r;
+  active_count_t                                  active_nxt;
+  logic                                           busy_r;
   tag_t                                           next_tag_r;
   tag_t                                           oldest_tag_r;
   ens_info_t     [MAX_ACTIVE-1:0]                 info_r;
@@ -120,15 +122,19 @@ module cbf_desc_record
   assign done_active  = tag_active(i_done.tag, oldest_tag_r, active_r);
   assign sat_active   = tag_active(i_sat_tag, oldest_tag_r, active_r);
 
+  assign active_nxt   = active_r + active_count_t'(i_open_valid) - active_count_t'(retire);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r     <= '0;
+      busy_r       <= 1'b0;
       next_tag_r   <= '0;
       oldest_tag_r <= '0;
       done_r       <= '0;
       img_error_r  <= '0;
     end else begin
-      active_r <= active_r + active_count_t'(i_open_valid) - active_count_t'(retire);
+      active_r <= active_nxt;
+      busy_r   <= active_nxt != '0;
       if (i_open_valid) begin
         next_tag_r             <= next_tag_r + 1'b1;
         done_r[open_slot]      <= 1'b0;
@@ -186,7 +192,7 @@ module cbf_desc_record
 
   assign o_done_ready = 1'b1;
   assign o_next_tag   = next_tag_r;
-  assign o_busy       = active_r != '0;
+  assign o_busy       = busy_r;
 
   // Bank release at the done of a RUN ensemble, abort at the first image write error
   // of an ensemble still running
@@ -284,10 +290,14 @@ module cbf_desc_record
     end
   end
 
+  // The request valid is a copy of the REC_SEND state, so it leaves from a flop
+  logic rec_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r    <= REC_IDLE;
-      cpl_head_r <= '0;
+      state_r     <= REC_IDLE;
+      rec_valid_r <= 1'b0;
+      cpl_head_r  <= '0;
     end else begin
       case (state_r)
         REC_IDLE: begin
@@ -296,11 +306,13 @@ module cbf_desc_record
           end
         end
         REC_ADDR: begin
-          state_r <= REC_SEND;
+          state_r     <= REC_SEND;
+          rec_valid_r <= 1'b1;
         end
         REC_SEND: begin
           if (i_rec_ready) begin
-            state_r <= REC_WAIT;
+            state_r     <= REC_WAIT;
+            rec_valid_r <= 1'b0;
           end
         end
         REC_WAIT: begin
@@ -365,7 +377,7 @@ module cbf_desc_record
     if (retire) o_retire_set <= oldest.coef_set;
   end
 
-  assign o_rec_valid = state_r == REC_SEND;
+  assign o_rec_valid = rec_valid_r;
   assign o_rec_addr  = rec_addr_r;
   assign o_rec_data  = rec_data_r;
   assign o_cpl_head  = cpl_head_r;
@@ -418,6 +430,11 @@ module cbf_desc_record
       o_rec_data
   ))
   else $error("record request changed before it was taken");
+
+  a_record_valid_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rec_valid == (state_r == REC_SEND) && o_busy == (active_r != '0))
+  else $error("record valid or busy copy differs from its state");
 
   a_record_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_resp_valid |-> state_r == REC_WAIT)

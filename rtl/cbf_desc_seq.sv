@@ -139,6 +139,8 @@ module cbf_desc_seq
   // Coefficient sets
   coef_table_t   [1:0] coef_set_r;
   logic          [1:0] set_used_r;
+  logic          [1:0] set_used_nxt;
+  logic                arm_hold_r;
   epoch_t        [1:0] set_epoch_r;
   active_count_t [1:0] set_open_r;
   logic          [1:0] set_free;
@@ -338,17 +340,24 @@ module cbf_desc_seq
     assign set_free[s]    = set_used_r[s] && set_age[s] != '0 && !set_age[s][EPOCH_W-1]
                          && set_open_r[s] == '0;
 
+    always_comb begin
+      set_used_nxt[s] = set_used_r[s];
+      if (set_free[s]) begin
+        set_used_nxt[s] = 1'b0;
+      end
+      if (i_epoch_start && take_set == 1'(s)) begin
+        set_used_nxt[s] = 1'b1;
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         set_used_r[s]  <= 1'b0;
         set_epoch_r[s] <= '0;
         set_open_r[s]  <= '0;
       end else begin
-        if (set_free[s]) begin
-          set_used_r[s] <= 1'b0;
-        end
+        set_used_r[s] <= set_used_nxt[s];
         if (i_epoch_start && take_set == 1'(s)) begin
-          set_used_r[s]  <= 1'b1;
           set_epoch_r[s] <= i_epoch;
         end
         set_open_r[s] <= set_open_r[s] + active_count_t'(opens && opens_set == 1'(s))
@@ -366,7 +375,17 @@ module cbf_desc_seq
   assign cons_set     = set_current[1];
   assign cons_has_set = set_current != '0;
   assign o_coef_set   = coef_set_r;
-  assign o_arm_hold   = set_used_r == 2'b11;
+
+  // Both sets in use hold the next arming, from a flop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arm_hold_r <= 1'b0;
+    end else begin
+      arm_hold_r <= set_used_nxt == 2'b11;
+    end
+  end
+
+  assign o_arm_hold = arm_hold_r;
 
   // Bank state
   logic [1:0] cfg_load_r;
@@ -511,5 +530,9 @@ module cbf_desc_seq
                    opens && ticket_r.kind inside {ENS_RUN, ENS_SKIP}
                    |-> avail_q >= seq_t'(ticket_r.num_angles))
   else $error("ticket issued before its starts were seen");
+
+  a_arm_hold_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arm_hold == (set_used_r == 2'b11))
+  else $error("arm hold differs from the coefficient sets in use");
 
 endmodule
