@@ -814,14 +814,27 @@ outstanding reads, frees its slots and reports ``done`` with the cause.
 
 A ticket that has been looked up still waits for acceptance while the descriptor
 engine holds tickets. The engine holds them while it is halted, and already from
-the cycle after a failed record response's handshake on the image port, two cycles
-before its halted state is set, so no ensemble starts once a halt is due. Without
-the hold, a ticket offered before the halt would be accepted as soon as its last
-acquisition landed, because the valid/ready rule does not let the engine withdraw
-it. ``ENS_EPOCH`` tickets pass the hold. The scheduler acts on the hold in the
-cycle it sees it, so the hold leaves the engine straight from a flop. To set that
-flop in time, the image port hands the record response over in the cycle of its
-handshake, and the engine registers it for its record logic beside the hold.
+the second cycle after a failed record response's handshake on the image port, one
+cycle before its halted state is set, so no ensemble starts once the engine has
+taken the failure. Without the hold, a ticket offered before the halt would be
+accepted as soon as its last acquisition landed, because the valid/ready rule does
+not let the engine withdraw it. ``ENS_EPOCH`` tickets pass the hold. The scheduler
+acts on the hold in the cycle it sees it, so the hold leaves the engine straight
+from a flop. The image port registers the record response, and the engine's record
+logic and the hold take it from the port in the cycle after the handshake. A ticket
+accepted in that cycle was offered before the failure and runs on like any ensemble
+that started before the halt.
+
+The image port takes each of its four request streams (image AW and W from the
+output stage, the record and the descriptor read) through a skid entry, so every
+ready it returns is a flop. While the entry is empty a request passes straight
+through to the arbitration. One that is not taken in its cycle is copied into the
+entry, and the ready stays low until the entry has drained. No stream loses a
+cycle, so the output stage's bursts stay back to back. A W beat may wait in its
+entry until its burst's address has been queued. The image bursts of each tag are
+counted from the handshake at the skid, so a burst still in its entry keeps the tag
+busy and the ensemble's record behind it. A tag's idle flag is a flop that is set
+when the count was zero in the cycle before and stays zero in the next.
 
 The engine's own outputs toward the image port, the register file and capture
 (``o_rec_valid``, ``o_busy``, ``o_arm_hold``) are flops loaded with the next value

@@ -1,13 +1,15 @@
 // Image port: image bursts and completion records on the write channels,
 // descriptor reads on the read channels
 
-// Image bursts from the datapath and records from the descriptor engine are
-// arbitrated per burst, records first, and every accepted burst pushes {record, tag}
-// into one queue that the W beats follow and the write responses pop, in order. We
-// count the image bursts of each tag from acceptance to response; a tag reads idle
-// one cycle after the error report of its last response, so the engine has taken the
-// error before it may write the tag's record. Descriptor reads are 8-beat bursts on
-// one ID, and a response with nothing outstanding is dropped.
+// Each request stream (image AW, image W, record, descriptor read) enters through a
+// skid entry, so every ready we return is a flop. Behind the skids, image bursts and
+// records are arbitrated per burst, records first, and every burst pushes {record,
+// tag} into one queue that the W beats follow and the write responses pop, in order.
+// We count the image bursts of each tag from their handshake at the skid to their
+// response; a tag reads idle one cycle after the error report of its last response,
+// so the engine has taken the error before it may write the tag's record. Descriptor
+// reads are 8-beat bursts on one ID, and a response with nothing outstanding is
+// dropped.
 module cbf_axi_img
   import cbf_pkg::*;
   import cbf_axi_pkg::*;
@@ -136,6 +138,124 @@ module cbf_axi_img
   assign o_bready = ready_r && i_rst_n;
   assign o_rready = ready_r && i_rst_n;
 
+  // Request skids. The ready of a stream is a flop that reads set while its skid
+  // entry is free, and a request passes straight through while the entry is empty.
+  logic                  img_aw_ready_r;
+  logic                  img_aw_skid_r;
+  addr_t                 img_aw_addr_r;
+  logic  [AXI_LEN_W-1:0] img_aw_len_r;
+  tag_t                  img_aw_tag_r;
+  logic                  img_aw_in;
+  logic                  img_aw_valid;
+  addr_t                 img_aw_addr;
+  logic  [AXI_LEN_W-1:0] img_aw_len;
+  tag_t                  img_aw_tag;
+  logic                  img_aw_skid_nxt;
+
+  logic                  img_w_ready_r;
+  logic                  img_w_skid_r;
+  beat_t                 img_w_data_r;
+  logic                  img_w_last_r;
+  logic                  img_w_in;
+  logic                  img_w_valid;
+  beat_t                 img_w_data;
+  logic                  img_w_last;
+  logic                  img_w_skid_nxt;
+
+  logic                  rec_ready_r;
+  logic                  rec_skid_r;
+  addr_t                 rec_addr_r;
+  beat_t                 rec_beat_r;
+  logic                  rec_in;
+  logic                  rec_valid;
+  addr_t                 rec_addr;
+  beat_t                 rec_beat;
+  logic                  rec_skid_nxt;
+
+  logic                  rd_ready_r;
+  logic                  rd_skid_r;
+  addr_t                 rd_addr_r;
+  logic                  rd_in;
+  logic                  rd_valid;
+  addr_t                 rd_addr;
+  logic                  rd_skid_nxt;
+
+  // Takes behind the skids
+  logic                  img_take;
+  logic                  img_w_take;
+  logic                  rec_take;
+  logic                  rd_take;
+
+  assign img_aw_in       = i_img_aw_valid && img_aw_ready_r;
+  assign img_aw_valid    = img_aw_skid_r || img_aw_in;
+  assign img_aw_addr     = img_aw_skid_r ? img_aw_addr_r : i_img_aw_addr;
+  assign img_aw_len      = img_aw_skid_r ? img_aw_len_r : i_img_aw_len;
+  assign img_aw_tag      = img_aw_skid_r ? img_aw_tag_r : i_img_aw_tag;
+  assign img_aw_skid_nxt = img_aw_valid && !img_take;
+
+  assign img_w_in        = i_img_w_valid && img_w_ready_r;
+  assign img_w_valid     = img_w_skid_r || img_w_in;
+  assign img_w_data      = img_w_skid_r ? img_w_data_r : i_img_w_data;
+  assign img_w_last      = img_w_skid_r ? img_w_last_r : i_img_w_last;
+  assign img_w_skid_nxt  = img_w_valid && !img_w_take;
+
+  assign rec_in          = i_rec_valid && rec_ready_r;
+  assign rec_valid       = rec_skid_r || rec_in;
+  assign rec_addr        = rec_skid_r ? rec_addr_r : i_rec_addr;
+  assign rec_beat        = rec_skid_r ? rec_beat_r : i_rec_data;
+  assign rec_skid_nxt    = rec_valid && !rec_take;
+
+  assign rd_in           = i_rd_valid && rd_ready_r;
+  assign rd_valid        = rd_skid_r || rd_in;
+  assign rd_addr         = rd_skid_r ? rd_addr_r : i_rd_addr;
+  assign rd_skid_nxt     = rd_valid && !rd_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      img_aw_skid_r  <= 1'b0;
+      img_aw_ready_r <= 1'b0;
+      img_w_skid_r   <= 1'b0;
+      img_w_ready_r  <= 1'b0;
+      rec_skid_r     <= 1'b0;
+      rec_ready_r    <= 1'b0;
+      rd_skid_r      <= 1'b0;
+      rd_ready_r     <= 1'b0;
+    end else begin
+      img_aw_skid_r  <= img_aw_skid_nxt;
+      img_aw_ready_r <= !img_aw_skid_nxt;
+      img_w_skid_r   <= img_w_skid_nxt;
+      img_w_ready_r  <= !img_w_skid_nxt;
+      rec_skid_r     <= rec_skid_nxt;
+      rec_ready_r    <= !rec_skid_nxt;
+      rd_skid_r      <= rd_skid_nxt;
+      rd_ready_r     <= !rd_skid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!img_aw_skid_r) begin
+      img_aw_addr_r <= i_img_aw_addr;
+      img_aw_len_r  <= i_img_aw_len;
+      img_aw_tag_r  <= i_img_aw_tag;
+    end
+    if (!img_w_skid_r) begin
+      img_w_data_r <= i_img_w_data;
+      img_w_last_r <= i_img_w_last;
+    end
+    if (!rec_skid_r) begin
+      rec_addr_r <= i_rec_addr;
+      rec_beat_r <= i_rec_data;
+    end
+    if (!rd_skid_r) begin
+      rd_addr_r <= i_rd_addr;
+    end
+  end
+
+  assign o_img_aw_ready = img_aw_ready_r;
+  assign o_img_w_ready  = img_w_ready_r;
+  assign o_rec_ready    = rec_ready_r;
+  assign o_rd_ready     = rd_ready_r;
+
   // Burst queue: W order from the tail to the W pointer, responses to the B pointer
   logic      [WRITE_QUEUE-1:0] q_record_r;
   tag_t      [WRITE_QUEUE-1:0] q_tag_r;
@@ -151,21 +271,17 @@ module cbf_axi_img
   logic      [  AXI_LEN_W-1:0] awlen_r;
   logic                        aw_free;
   logic                        rec_offer;
-  logic                        rec_take;
-  logic                        img_take;
   logic                        aw_push;
   logic                        aw_issue;
   logic                        rec_held_r;
   beat_t                       rec_data_r;
 
-  assign aw_free = (!awvalid_r || i_awready) && q_held_r != wq_count_t'(WRITE_QUEUE) && i_rst_n;
-  assign rec_offer = i_rec_valid && !rec_held_r;
-  assign o_rec_ready = aw_free && !rec_held_r;
-  assign o_img_aw_ready = aw_free && !rec_offer;
-  assign rec_take = rec_offer && aw_free;
-  assign img_take = i_img_aw_valid && o_img_aw_ready;
-  assign aw_push = rec_take || img_take;
-  assign aw_issue = awvalid_r && i_awready;
+  assign aw_free   = (!awvalid_r || i_awready) && q_held_r != wq_count_t'(WRITE_QUEUE) && i_rst_n;
+  assign rec_offer = rec_valid && !rec_held_r;
+  assign rec_take  = rec_offer && aw_free;
+  assign img_take  = img_aw_valid && aw_free && !rec_offer;
+  assign aw_push   = rec_take || img_take;
+  assign aw_issue  = awvalid_r && i_awready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -179,15 +295,15 @@ module cbf_axi_img
 
   always_ff @(posedge i_clk) begin
     if (aw_push) begin
-      awaddr_r <= rec_take ? i_rec_addr : i_img_aw_addr;
-      awlen_r  <= rec_take ? '0 : i_img_aw_len;
+      awaddr_r <= rec_take ? rec_addr : img_aw_addr;
+      awlen_r  <= rec_take ? '0 : img_aw_len;
     end
     if (rec_take) begin
-      rec_data_r <= i_rec_data;
+      rec_data_r <= rec_beat;
     end
     if (aw_push) begin
       q_record_r[q_tail_r] <= rec_take;
-      q_tag_r[q_tail_r]    <= i_img_aw_tag;
+      q_tag_r[q_tail_r]    <= img_aw_tag;
     end
   end
 
@@ -202,17 +318,15 @@ module cbf_axi_img
   logic  w_free;
   logic  w_pending;
   logic  w_head_record;
-  logic  img_w_take;
   logic  rec_w_load;
   logic  w_done;
 
   assign w_free = !wvalid_r || i_wready;
   assign w_pending = q_wait_w_r != '0;
   assign w_head_record = q_record_r[q_w_r];
-  assign o_img_w_ready = w_pending && !w_head_record && w_free && i_rst_n;
-  assign img_w_take = i_img_w_valid && o_img_w_ready;
+  assign img_w_take = img_w_valid && w_pending && !w_head_record && w_free;
   assign rec_w_load = w_pending && w_head_record && w_free && i_rst_n;
-  assign w_done = rec_w_load || (img_w_take && i_img_w_last);
+  assign w_done = rec_w_load || (img_w_take && img_w_last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,7 +336,7 @@ module cbf_axi_img
     end else begin
       if (img_w_take || rec_w_load) begin
         wvalid_r <= 1'b1;
-        wlast_r  <= rec_w_load || i_img_w_last;
+        wlast_r  <= rec_w_load || img_w_last;
       end else if (i_wready) begin
         wvalid_r <= 1'b0;
       end
@@ -236,7 +350,7 @@ module cbf_axi_img
 
   always_ff @(posedge i_clk) begin
     if (img_w_take || rec_w_load) begin
-      wdata_r <= rec_w_load ? rec_data_r : i_img_w_data;
+      wdata_r <= rec_w_load ? rec_data_r : img_w_data;
     end
   end
 
@@ -294,48 +408,61 @@ module cbf_axi_img
     o_img_error_tag <= b_tag;
   end
 
-  // The engine registers a record's response itself, so that its ticket hold can
-  // leave it from a flop in the cycle after the handshake
-  assign o_rec_resp_valid = b_take && b_record;
-  assign o_rec_resp_error = b_error;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rec_resp_valid <= 1'b0;
+    end else begin
+      o_rec_resp_valid <= b_take && b_record;
+    end
+  end
 
-  // Image bursts outstanding per tag
-  wq_count_t [NUM_TAGS-1:0] tag_count_r;
-  logic      [NUM_TAGS-1:0] idle_r;
+  always_ff @(posedge i_clk) begin
+    o_rec_resp_error <= b_error;
+  end
+
+  // Image bursts outstanding per tag, counted from the skid's handshake. A tag is idle
+  // when its count was zero in this cycle and the one before.
+  localparam int TAG_COUNT_W = $clog2(WRITE_QUEUE + 2);
+
+  typedef logic [TAG_COUNT_W-1:0] tag_count_t;
+
+  tag_count_t [NUM_TAGS-1:0] tag_count_r;
+  tag_count_t [NUM_TAGS-1:0] tag_count_nxt;
+  logic       [NUM_TAGS-1:0] tag_idle_r;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      tag_count_nxt[t] = tag_count_r[t]
+          + tag_count_t'(img_aw_in && i_img_aw_tag == tag_t'(t))
+          - tag_count_t'(b_take && !b_record && b_tag == tag_t'(t));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_count_r <= '0;
-      idle_r      <= '1;
+      tag_idle_r  <= '1;
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
-        tag_count_r[t] <= tag_count_r[t]
-            + wq_count_t'(img_take && i_img_aw_tag == tag_t'(t))
-            - wq_count_t'(b_take && !b_record && b_tag == tag_t'(t));
-        idle_r[t] <= tag_count_r[t] == '0;
+        tag_count_r[t] <= tag_count_nxt[t];
+        tag_idle_r[t]  <= tag_count_r[t] == '0 && tag_count_nxt[t] == '0;
       end
     end
   end
 
-  always_comb begin
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      o_tag_idle[t] = idle_r[t] && tag_count_r[t] == '0;
-    end
-  end
+  assign o_tag_idle = tag_idle_r;
 
   // Descriptor reads
   logic      arvalid_r;
   addr_t     araddr_r;
   rq_count_t rd_held_r;
   rq_count_t rd_issued_r;
-  logic      rd_take;
   logic      ar_issue;
   logic      r_take;
   logic      r_stray;
   logic      r_end;
 
-  assign o_rd_ready = (!arvalid_r || i_arready) && rd_held_r != rq_count_t'(READ_QUEUE) && i_rst_n;
-  assign rd_take = i_rd_valid && o_rd_ready;
+  assign rd_take = rd_valid && (!arvalid_r || i_arready) && rd_held_r != rq_count_t'(READ_QUEUE);
   assign ar_issue = arvalid_r && i_arready;
   assign r_take = i_rvalid && o_rready && rd_issued_r != '0;
   assign r_stray = i_rvalid && o_rready && rd_issued_r == '0;
@@ -359,7 +486,7 @@ module cbf_axi_img
 
   always_ff @(posedge i_clk) begin
     if (rd_take) begin
-      araddr_r <= i_rd_addr;
+      araddr_r <= rd_addr;
     end
   end
 
@@ -412,9 +539,21 @@ module cbf_axi_img
 
   a_reset_quiet :
   assert property (@(posedge i_clk)
-                   !i_rst_n |-> !o_awvalid && !o_wvalid && !o_arvalid && !o_bready && !o_rready
-                   && !o_img_aw_ready && !o_img_w_ready && !o_rec_ready && !o_rd_ready)
+                   !i_rst_n |-> !o_awvalid && !o_wvalid && !o_arvalid && !o_bready && !o_rready)
   else $error("AXI valid or ready in reset");
+
+  // Request readies are flops, low from the first edge of a reset
+  a_reset_ready :
+  assert property (@(posedge i_clk)
+                   !i_rst_n |=> !o_img_aw_ready && !o_img_w_ready && !o_rec_ready && !o_rd_ready)
+  else $error("request ready in the cycle after a reset");
+
+  // A skid entry is taken only while its ready is set, and a full entry drops the ready
+  a_skid_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(img_aw_skid_r && img_aw_ready_r) && !(img_w_skid_r && img_w_ready_r)
+                   && !(rec_skid_r && rec_ready_r) && !(rd_skid_r && rd_ready_r))
+  else $error("request skid full with its ready set");
 
   // Responses belong to outstanding bursts on ID 0
   a_b_stray :
@@ -452,7 +591,7 @@ module cbf_axi_img
   // Bursts stay inside one 4 KiB page and records and descriptors are aligned
   a_image_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   img_take |-> i_img_aw_len < AXI_LEN_W'(MAX_BURST)
+                   img_aw_in |-> i_img_aw_len < AXI_LEN_W'(MAX_BURST)
                    && int'(i_img_aw_addr[PAGE_W-1:0]) + (int'(i_img_aw_len) + 1) * BEAT_BYTES
                    <= PAGE_BYTES && i_img_aw_addr[$clog2(
       BEAT_BYTES
@@ -461,12 +600,12 @@ module cbf_axi_img
 
   a_record_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   rec_take |-> i_rec_addr[RECORD_ALIGN_W-1:0] == '0)
+                   rec_in |-> i_rec_addr[RECORD_ALIGN_W-1:0] == '0)
   else $error("record address not aligned");
 
   a_desc_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   rd_take |-> i_rd_addr[DESC_ALIGN_W-1:0] == '0)
+                   rd_in |-> i_rd_addr[DESC_ALIGN_W-1:0] == '0)
   else $error("descriptor address not aligned");
 
   // Image W beats match their burst length
@@ -475,7 +614,7 @@ module cbf_axi_img
 
   always_ff @(posedge i_clk) begin
     if (img_take) begin
-      q_len_r[q_tail_r] <= i_img_aw_len;
+      q_len_r[q_tail_r] <= img_aw_len;
     end
   end
 
@@ -483,13 +622,13 @@ module cbf_axi_img
     if (!i_rst_n) begin
       w_beat_r <= '0;
     end else if (img_w_take) begin
-      w_beat_r <= i_img_w_last ? '0 : w_beat_r + 1'b1;
+      w_beat_r <= img_w_last ? '0 : w_beat_r + 1'b1;
     end
   end
 
   a_w_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   img_w_take |-> i_img_w_last == (w_beat_r == q_len_r[q_w_r]))
+                   img_w_take |-> img_w_last == (w_beat_r == q_len_r[q_w_r]))
   else $error("image burst with the wrong number of W beats");
 
   // No image burst of a tag follows its ensemble's final burst until the tag is idle
@@ -500,7 +639,7 @@ module cbf_axi_img
       final_r <= '0;
     end else begin
       for (int t = 0; t < NUM_TAGS; t++) begin
-        if (img_take && i_img_aw_final && i_img_aw_tag == tag_t'(t)) begin
+        if (img_aw_in && i_img_aw_final && i_img_aw_tag == tag_t'(t)) begin
           final_r[t] <= 1'b1;
         end else if (o_tag_idle[t]) begin
           final_r[t] <= 1'b0;
@@ -510,7 +649,7 @@ module cbf_axi_img
   end
 
   a_after_final :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) img_take |-> !final_r[i_img_aw_tag])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) img_aw_in |-> !final_r[i_img_aw_tag])
   else $error("image burst after the final burst of its ensemble");
 
 endmodule

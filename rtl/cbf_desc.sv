@@ -292,23 +292,9 @@ module cbf_desc
       .o_ticket         (o_ticket)
   );
 
-  // Ensembles and records. The image port passes the record response on from its
-  // handshake, and we register it here beside the ticket hold.
+  // Ensembles and records. The image port registers the record response, so the
+  // record unit and the halt take it straight from the port.
   logic record_error;
-  logic rec_resp_valid_r;
-  logic rec_resp_error_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_resp_valid_r <= 1'b0;
-    end else begin
-      rec_resp_valid_r <= i_rec_resp_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rec_resp_error_r <= i_rec_resp_error;
-  end
 
   cbf_desc_record u_record (
       .i_clk            (i_clk),
@@ -341,8 +327,8 @@ module cbf_desc
       .i_rec_ready      (i_rec_ready),
       .o_rec_addr       (o_rec_addr),
       .o_rec_data       (o_rec_data),
-      .i_rec_resp_valid (rec_resp_valid_r),
-      .i_rec_resp_error (rec_resp_error_r),
+      .i_rec_resp_valid (i_rec_resp_valid),
+      .i_rec_resp_error (i_rec_resp_error),
       .o_record_error   (record_error),
       .o_irq_record     (o_irq_record),
       .o_irq_error      (o_irq_error),
@@ -359,7 +345,7 @@ module cbf_desc
 
   assign halt_event = desc_halt || record_error;
   assign halted_nxt = halt_event || (halted_r && !i_resume);
-  assign rec_failed = rec_resp_valid_r && rec_resp_error_r;
+  assign rec_failed = i_rec_resp_valid && i_rec_resp_error;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -377,15 +363,15 @@ module cbf_desc
     end
   end
 
-  // Tickets are held from the cycle after a failed record response's handshake at
-  // the image port, two cycles ahead of HALTED, so that no ensemble starts after
-  // that response. The hold leaves this unit from a flop because the scheduler
-  // decides on it in the same cycle.
+  // Tickets are held from the second cycle after a failed record response's
+  // handshake at the image port, one cycle ahead of HALTED, so that no ensemble starts
+  // once the record unit has taken that response. The hold leaves this unit from a
+  // flop because the scheduler decides on it in the same cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ticket_hold_r <= 1'b0;
     end else begin
-      ticket_hold_r <= halted_nxt || rec_failed || (i_rec_resp_valid && i_rec_resp_error);
+      ticket_hold_r <= halted_nxt || rec_failed;
     end
   end
 

@@ -400,7 +400,7 @@ class Bench {
   void check_sets(const svBitVecVal* coef_set);
   Table set_table(const svBitVecVal* coef_set, int set) const;
   void drive(int* in, svBitVecVal* rdata, svBitVecVal* img_wdata, svBitVecVal* coef);
-  void check_reset_outputs(const int* out);
+  void check_reset_outputs(const int* out, bool reset_before);
   void on_ticket(const int* out, const svBitVecVal* cfg, const svBitVecVal* coef_set);
   void on_done_taken(const svBitVecVal* cfg, const svBitVecVal* coef_set);
   std::vector<uint32_t> bank_words(const svBitVecVal* cfg, int bank) const;
@@ -439,6 +439,7 @@ class Bench {
 
   // Drive state of the current cycle and pulses for the next
   int cur_[kNumIn]{};
+  int prev_rst_n_ = 1;
   int reset_left_ = 0;
   bool first_cycle_ready_ = false;
   bool resume_pulse_ = false;
@@ -1129,10 +1130,14 @@ void Bench::expect_records(uint64_t n, const std::string& where) {
 
 // Per-cycle observation of the transfers at this edge
 
-void Bench::check_reset_outputs(const int* out) {
-  if (out[kAwValid] || out[kWValid] || out[kArValid] || out[kBReady] || out[kRReady] || out[kImgAwReady] ||
-      out[kImgWReady]) {
-    error("AXI valid or ready, or an upstream ready, while in reset");
+// The upstream readies are flops, so they fall at the first edge of a reset and are
+// checked from the second reset cycle on
+void Bench::check_reset_outputs(const int* out, bool reset_before) {
+  if (out[kAwValid] || out[kWValid] || out[kArValid] || out[kBReady] || out[kRReady]) {
+    error("AXI valid or ready while in reset");
+  }
+  if (reset_before && (out[kImgAwReady] || out[kImgWReady])) {
+    error("upstream ready after the first cycle of a reset");
   }
 }
 
@@ -1830,10 +1835,11 @@ int Bench::step(const svBitVecVal* out_bits, const svBitVecVal* wdata, const svB
   int out[kNumOut];
   for (int i = 0; i < kNumOut; i++) out[i] = int(out_bits[i]);
   if (cur_[kRstN] == 0) {
-    if (cycle_ > 1) check_reset_outputs(out);
+    if (cycle_ > 1) check_reset_outputs(out, prev_rst_n_ == 0);
   } else {
     observe(out, wdata, cfg, coef_set);
   }
+  prev_rst_n_ = cur_[kRstN];
   cycle_++;
   run_script();
   if (cycle_ > kMaxCycles) {

@@ -411,10 +411,11 @@ module tb_desc;
   // record response fails
   assert property (@(posedge clk) disable iff (!rst_n) !record_failed_r |-> !ticket_hold || halted);
 
-  // Tickets are held whenever halted, and from the cycle after a failed record response's
-  // handshake on the image port until HALTED is set two cycles later
+  // Tickets are held whenever halted, and from the second cycle after a failed record
+  // response's handshake on the image port, one cycle before HALTED. The image port
+  // reports the response in the cycle after its handshake.
   assert property (@(posedge clk) disable iff (!rst_n) halted |-> ticket_hold);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rec_resp_valid && rec_resp_error |=> ticket_hold ##1 ticket_hold ##1 halted);
+                   rec_resp_valid && rec_resp_error |=> ticket_hold ##1 halted);
 
 endmodule
