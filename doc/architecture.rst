@@ -833,8 +833,9 @@ entry, and the ready stays low until the entry has drained. No stream loses a
 cycle, so the output stage's bursts stay back to back. A W beat may wait in its
 entry until its burst's address has been queued. The image bursts of each tag are
 counted from the handshake at the skid, so a burst still in its entry keeps the tag
-busy and the ensemble's record behind it. A tag's idle flag is a flop that is set
-when the count was zero in the cycle before and stays zero in the next.
+busy and the ensemble's record behind it. A tag's idle flag is a flop that reads
+set in a cycle when the tag's count is zero in that cycle and was zero in the one
+before.
 
 The engine's own outputs toward the image port, the register file and capture
 (``o_rec_valid``, ``o_busy``, ``o_arm_hold``) are flops loaded with the next value

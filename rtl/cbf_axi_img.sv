@@ -555,6 +555,37 @@ module cbf_axi_img
                    && !(rec_skid_r && rec_ready_r) && !(rd_skid_r && rd_ready_r))
   else $error("request skid full with its ready set");
 
+  // A full skid entry holds its request until the arbitration or the read side takes it
+  a_img_aw_skid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   img_aw_skid_r && !img_take |=> img_aw_skid_r
+                   && $stable(
+      {img_aw_addr_r, img_aw_len_r, img_aw_tag_r}
+  ))
+  else $error("image AW skid entry changed before it was taken");
+
+  a_img_w_skid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   img_w_skid_r && !img_w_take |=> img_w_skid_r
+                   && $stable(
+      {img_w_data_r, img_w_last_r}
+  ))
+  else $error("image W skid entry changed before it was taken");
+
+  a_rec_skid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rec_skid_r && !rec_take |=> rec_skid_r && $stable(
+      {rec_addr_r, rec_beat_r}
+  ))
+  else $error("record skid entry changed before it was taken");
+
+  a_rd_skid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rd_skid_r && !rd_take |=> rd_skid_r && $stable(
+      rd_addr_r
+  ))
+  else $error("descriptor read skid entry changed before it was taken");
+
   // Responses belong to outstanding bursts on ID 0
   a_b_stray :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !b_stray)
