@@ -458,7 +458,9 @@ Takes ``i_valid``, ``i_ctx`` and ``i_sum`` and gives ``o_valid``, ``o_ctx`` and
 ``acc_t [NUM_DEPTHS-1:0][1:0] o_pix`` for the beats of ``ROLE_LAST`` and
 ``ROLE_ONLY`` bands only. The tile is addressed by ``tile_band`` and the column. A
 pass's write of a pixel always lands before the next pass reads it, also when a
-tile has one band and the next band follows back to back.
+tile has one band and the next band follows back to back. ``o_valid`` has a flop of
+its own, set from the band's role in stage 4, so the output stage takes it straight
+from a register.
 
 Output stage (``cbf_out``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -655,7 +657,9 @@ command that is still crossing has completed. A ``DISARM`` while
 arming is held until the ``ARM`` has completed and then sent. At most two epochs are
 open at the core side (launched, end mark not yet passed on). A third arming waits
 with ``i_arm_hold``, because the descriptor engine frees the oldest epoch's
-coefficient set only after the writer has reported that epoch's end.
+coefficient set only after the writer has reported that epoch's end. ``o_arming``
+is a flop loaded with the next state of the command registers, so it shows the
+arming in the same cycles as they do.
 
 A frame-domain reset loses what was in the frame pipeline and whatever command was
 crossing. The core side repairs the stream with entries of its own once the drain is
@@ -810,14 +814,32 @@ outstanding reads, frees its slots and reports ``done`` with the cause.
 
 A ticket that has been looked up still waits for acceptance while the descriptor
 engine holds tickets. The engine holds them while it is halted, and already from
-the cycle after a failed record response's handshake on the image port, two cycles
-before its halted state is set, so no ensemble starts once a halt is due. Without
-the hold, a ticket offered before the halt would be accepted as soon as its last
-acquisition landed, because the valid/ready rule does not let the engine withdraw
-it. ``ENS_EPOCH`` tickets pass the hold. The scheduler acts on the hold in the
-cycle it sees it, so the hold leaves the engine straight from a flop. To set that
-flop in time, the image port hands the record response over in the cycle of its
-handshake, and the engine registers it for its record logic beside the hold.
+the second cycle after a failed record response's handshake on the image port, one
+cycle before its halted state is set, so no ensemble starts once the engine has
+taken the failure. Without the hold, a ticket offered before the halt would be
+accepted as soon as its last acquisition landed, because the valid/ready rule does
+not let the engine withdraw it. ``ENS_EPOCH`` tickets pass the hold. The scheduler
+acts on the hold in the cycle it sees it, so the hold leaves the engine straight
+from a flop. The image port registers the record response, and the engine's record
+logic and the hold take it from the port in the cycle after the handshake. A ticket
+accepted in that cycle was offered before the failure and runs on like any ensemble
+that started before the halt.
+
+The image port takes each of its four request streams (image AW and W from the
+output stage, the record and the descriptor read) through a skid entry, so every
+ready it returns is a flop. While the entry is empty a request passes straight
+through to the arbitration. One that is not taken in its cycle is copied into the
+entry, and the ready stays low until the entry has drained. No stream loses a
+cycle, so the output stage's bursts stay back to back. A W beat may wait in its
+entry until its burst's address has been queued. The image bursts of each tag are
+counted from the handshake at the skid, so a burst still in its entry keeps the tag
+busy and the ensemble's record behind it. A tag's idle flag is a flop that reads
+set in a cycle when the tag's count is zero in that cycle and was zero in the one
+before.
+
+The engine's own outputs toward the image port, the register file and capture
+(``o_rec_valid``, ``o_busy``, ``o_arm_hold``) are flops loaded with the next value
+of the state they show, so they change in the same cycles as that state.
 
 The descriptor engine owns both configuration banks. It rewrites a bank only after
 the ``done`` of the last ensemble that used it. It writes the record of an ensemble
