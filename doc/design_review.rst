@@ -442,8 +442,8 @@ first shown by a test that failed, then fixed.
        its acquisition to land, runs and writes its record before ``RESUME``,
        because a ticket on offer could not be withdrawn.
      - medium
-     - The engine holds the scheduler's intake from the cycle after the failing
-       response (two cycles before ``STATUS.HALTED``) until ``RESUME``. The
+     - The engine holds the scheduler's intake from the second cycle after the
+       failing response (one cycle before ``STATUS.HALTED``) until ``RESUME``. The
        specification states the cycle and how the held cycles are counted.
      - ``top_cpl_error_waiting`` (new); ``sched`` unit test, phase ``hold``
    * - 37

@@ -1042,8 +1042,8 @@ Settled cases
        again and takes no entry: ``CPL_HEAD`` stays, so the next record goes into
        the same entry, and ``CNT_ENSEMBLES`` is not counted for it. Ensembles that
        started before the halt run on and write their records. No ensemble starts
-       from the core cycle after the failing response's handshake on the image
-       port, two cycles before ``STATUS.HALTED`` is set. The descriptor waiting to
+       from the second core cycle after the failing response's handshake on the
+       image port, one cycle before ``STATUS.HALTED`` is set. The descriptor waiting to
        start and every later one wait for ``CTRL.RESUME``, even when all their
        acquisitions have arrived and even when the failed record handed its entry
        back. A core reset ends this hold, and from the first cycle after the reset
