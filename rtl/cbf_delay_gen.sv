@@ -5,7 +5,8 @@
 // first table write lands, so a band can be built while the one before it still runs.
 // An issued band reads its buffer as a rotating ring for NUM_PAIRS beats, and its
 // transmit delays come from split accumulators seeded from the same buffer. The first
-// beat appears two cycles after i_issue.
+// beat appears two cycles after i_issue. The prepare ready comes from a register, and a
+// band that cannot start its build at once waits in a one-entry hold.
 
 module cbf_delay_gen
   import cbf_pkg::*;
@@ -68,9 +69,17 @@ module cbf_delay_gen
   logic issue_buf_r;
   logic [1:0] writable;
   logic [1:0] in_use;
+  logic prep_take;
   logic prep_fire;
   logic prep_stall;
   logic build_idle;
+  logic prep_ready_r;
+  logic hold_valid_r;
+  band_t hold_band_r;
+  band_t start_band;
+  logic start_valid;
+  logic start_ok;
+  logic hold_valid_nxt;
 
   // Builder outputs
   logic weight_valid;
@@ -117,11 +126,37 @@ module cbf_delay_gen
     assign writable[b] = !running_r[b] || (age_r[b] >= AGE_W'(RELEASE_AGE));
   end
 
+  // Preparation hold
+  // A band taken while its build cannot start waits here, so that the ready is a
+  // register. The held band starts first, and nothing is taken while it waits.
+  assign prep_take = i_prep_valid && prep_ready_r;
+  assign start_valid = hold_valid_r || prep_take;
+  assign start_band = hold_valid_r ? hold_band_r : i_prep_band;
+
   // A band of a bank whose tables are being derived waits
-  assign o_prep_ready = build_idle && !filling_r[fill_buf_r] && !full_r[fill_buf_r] &&
+  assign start_ok = build_idle && !filling_r[fill_buf_r] && !full_r[fill_buf_r] &&
       (!running_r[fill_buf_r] || age_r[fill_buf_r] >= AGE_W'(ACCEPT_AGE)) &&
-      o_cfg_ready[i_prep_band.bank];
-  assign prep_fire = i_prep_valid && o_prep_ready;
+      o_cfg_ready[start_band.bank];
+  assign prep_fire = start_valid && start_ok;
+  assign hold_valid_nxt = start_valid && !start_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= 1'b0;
+      prep_ready_r <= 1'b1;
+    end else begin
+      hold_valid_r <= hold_valid_nxt;
+      prep_ready_r <= !hold_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prep_take) begin
+      hold_band_r <= i_prep_band;
+    end
+  end
+
+  assign o_prep_ready = prep_ready_r;
 
   assign o_issue_ready = full_r[issue_buf_r] && (!beat_valid_r || beat_ctx_r.final_cycle);
 
@@ -170,7 +205,7 @@ module cbf_delay_gen
 
   always_ff @(posedge i_clk) begin
     if (prep_fire) begin
-      band_r[fill_buf_r] <= i_prep_band;
+      band_r[fill_buf_r] <= start_band;
     end
   end
 
@@ -183,7 +218,7 @@ module cbf_delay_gen
       .i_dsq         (dsq),
       .i_slope       (slope),
       .i_start       (prep_fire),
-      .i_band        (i_prep_band),
+      .i_band        (start_band),
       .i_buf         (fill_buf_r),
       .o_idle        (build_idle),
       .o_weight_valid(weight_valid),
@@ -309,6 +344,9 @@ module cbf_delay_gen
         in_use[band_r[b].bank] = 1'b1;
       end
     end
+    if (hold_valid_r) begin
+      in_use[hold_band_r.bank] = 1'b1;
+    end
   end
 
   // Issue only with a complete table and a free slot
@@ -320,10 +358,15 @@ module cbf_delay_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_stall |=> i_prep_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prep_stall |=> $stable(i_prep_band));
 
+  // The hold fills only from a taken band and empties only into the builder
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_prep_ready == !hold_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   hold_valid_r && !prep_fire |=> hold_valid_r && $stable(hold_band_r));
+
   // A bank is reloaded only when no band of it is held
   for (genvar b = 0; b < 2; b++) begin : g_assert
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_cfg_load[b] |-> !(in_use[b] || (prep_fire && i_prep_band.bank == 1'(b))));
+                     i_cfg_load[b] |-> !(in_use[b] || (prep_take && i_prep_band.bank == 1'(b))));
 
     // Table writes land only in a buffer whose band has left the ring
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
