@@ -217,8 +217,8 @@ module cbf_datapath
   else $error("first beat not %0d cycles after issue", DELAY_ISSUE_LAT);
 
   a_issue_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_issue_ready)
-  else $error("band issued without a ready table");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> $past(o_issue_ready))
+  else $error("band issued without a ready table in the cycle before");
 
   a_pix_after_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pix_valid |-> pix_ctx.band.role inside {ROLE_LAST, ROLE_ONLY})

@@ -45,6 +45,10 @@ module cbf_delay_build
     output logic o_rx_last,
     output rx_t [NUM_DEPTHS-1:0] o_rx,
 
+    // Last receive delay one cycle ahead, for the issue ready
+    output logic o_rx_last_soon,
+    output logic o_rx_soon_buf,
+
     // Transmit seeds
     output logic o_seed_valid,
     output logic o_seed_buf,
@@ -499,6 +503,8 @@ module cbf_delay_build
   assign o_rx_buf = rx_tag_r[SQRT_LATENCY-1].buffer;
   assign o_rx_m = rx_tag_r[SQRT_LATENCY-1].m;
   assign o_rx_last = rx_tag_r[SQRT_LATENCY-1].last;
+  assign o_rx_last_soon = rx_tag_r[SQRT_LATENCY-2].last;
+  assign o_rx_soon_buf = rx_tag_r[SQRT_LATENCY-2].buffer;
 
   assign o_idle = !busy_r;
 

@@ -5,8 +5,9 @@
 // first table write lands, so a band can be built while the one before it still runs.
 // An issued band reads its buffer as a rotating ring for NUM_PAIRS beats, and its
 // transmit delays come from split accumulators seeded from the same buffer. The first
-// beat appears two cycles after i_issue. The prepare ready comes from a register, and a
-// band that cannot start its build at once waits in a one-entry hold.
+// beat appears two cycles after i_issue. Both readies come from registers. A band that
+// cannot start its build at once waits in a one-entry hold, and the issue ready runs a
+// cycle ahead, because the scheduler registers its issue.
 
 module cbf_delay_gen
   import cbf_pkg::*;
@@ -80,6 +81,9 @@ module cbf_delay_gen
   logic start_valid;
   logic start_ok;
   logic hold_valid_nxt;
+  logic issue_ready_r;
+  logic issue_ready_nxt;
+  logic issue_legal;
 
   // Builder outputs
   logic weight_valid;
@@ -91,6 +95,8 @@ module cbf_delay_gen
   logic rx_buf;
   half_t rx_m;
   logic rx_last;
+  logic rx_last_soon;
+  logic rx_soon_buf;
   rx_t [NUM_DEPTHS-1:0] rx;
   logic seed_valid;
   logic seed_buf;
@@ -158,7 +164,27 @@ module cbf_delay_gen
 
   assign o_prep_ready = prep_ready_r;
 
-  assign o_issue_ready = full_r[issue_buf_r] && (!beat_valid_r || beat_ctx_r.final_cycle);
+  // Issue ready, one cycle ahead
+  // The ready in cycle t allows an issue in cycle t + 1, provided none arrives in
+  // cycle t. In cycle t + 1 the running band is then in its final beat or gone, so
+  // a band issued on the penultimate beat of the one before still follows it back to
+  // back. The builder's last write is taken a cycle early too, so that a band waiting
+  // for its table reaches the array as soon as with an unregistered issue.
+  assign issue_legal = full_r[issue_buf_r] && (!beat_valid_r || beat_ctx_r.final_cycle);
+  assign issue_ready_nxt = !i_issue &&
+      (full_r[issue_buf_r] || (rx_last && rx_buf == issue_buf_r) ||
+       (rx_last_soon && rx_soon_buf == issue_buf_r)) &&
+      (!beat_valid_r || beat_ctx_r.pair >= pair_t'(NUM_PAIRS - 3));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_ready_r <= 1'b0;
+    end else begin
+      issue_ready_r <= issue_ready_nxt;
+    end
+  end
+
+  assign o_issue_ready = issue_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,6 +256,8 @@ module cbf_delay_gen
       .o_rx_buf      (rx_buf),
       .o_rx_m        (rx_m),
       .o_rx_last     (rx_last),
+      .o_rx_last_soon(rx_last_soon),
+      .o_rx_soon_buf (rx_soon_buf),
       .o_rx          (rx),
       .o_seed_valid  (seed_valid),
       .o_seed_buf    (seed_buf),
@@ -349,8 +377,10 @@ module cbf_delay_gen
     end
   end
 
-  // Issue only with a complete table and a free slot
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_issue_ready);
+  // Issue only with a complete table and a free slot, and never twice in a row
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> issue_legal);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> $past(o_issue_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |=> !i_issue);
 
   // A prepared band waits until accepted
   assign prep_stall = i_prep_valid && !o_prep_ready;

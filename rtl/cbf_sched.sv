@@ -93,8 +93,10 @@ module cbf_sched
     output logic o_perf_angle
 );
 
-  // The datapath's busy is the delay generator's beat valid
-  localparam int ISSUE_TO_ARRAY = DELAY_ISSUE_LAT;
+  // The datapath's busy is the delay generator's beat valid. The band stage decides
+  // an issue a cycle before its issue register passes it to the delay generator.
+  localparam int ISSUE_STAGES = 1;
+  localparam int ISSUE_TO_ARRAY = ISSUE_STAGES + DELAY_ISSUE_LAT;
 
   typedef enum logic [2:0] {
     CAUSE_IDLE,
@@ -524,7 +526,7 @@ module cbf_sched
 
   // An issued band is in the array when the cause pipeline expects it
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_dp_issue |-> ##ISSUE_TO_ARRAY i_dp_busy);
+                   o_dp_issue |-> ##(ISSUE_TO_ARRAY - ISSUE_STAGES) i_dp_busy);
 
   // Busy or exactly one idle cause
   logic [5:0] cycle_events;

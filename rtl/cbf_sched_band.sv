@@ -314,6 +314,7 @@ module cbf_sched_band
   wptr_t                next_low;
   wptr_t                next_high;
   logic                 next_rows;
+  logic                 issue_r;
 
   always_comb begin
     if (iq_valid) begin
@@ -341,13 +342,25 @@ module cbf_sched_band
   assign bypass = !iq_head.rows || head_aborted;
   assign rows_ok = bypass || band_ok_r;
   assign credit_ok = !iq_head.out_band || credits_r != '0;
-  assign issue = iq_valid && i_issue_ready && rows_ok && credit_ok;
+  assign issue = iq_valid && i_issue_ready && !issue_r && rows_ok && credit_ok;
 
   assign o_win_band_valid = next_valid && next_rows && !i_ctx_aborted[next_ctx];
   assign o_win_band_low = next_low;
   assign o_win_band_high = next_high;
   assign o_win_band_issue = issue && !bypass;
-  assign o_issue = issue;
+
+  // The issue leaves from a register. The delay generator's ready runs a cycle ahead
+  // to match, and holds no account of an issue still in this register, so none
+  // follows it in the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= 1'b0;
+    end else begin
+      issue_r <= issue;
+    end
+  end
+
+  assign o_issue = issue_r;
 
   // A landed head stays landed until it issues
   always_ff @(posedge i_clk) begin
@@ -473,12 +486,13 @@ module cbf_sched_band
       o_prep_band
   ));
 
-  // Issue only with a ready table, landed rows and a held credit
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |-> i_issue_ready);
+  // Issue only with a ready table, landed rows and a held credit, never twice in a row
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |-> $past(i_issue_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |=> !o_issue);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_win_band_issue |-> o_win_band_valid && i_win_band_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_issue && iq_head.out_band |-> credits_r != '0);
+                   issue && iq_head.out_band |-> credits_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(CREDITS));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_credit |-> credits_r != CREDIT_W'(CREDITS) || output_issue);

@@ -111,8 +111,15 @@ module tb_datapath;
       .o_w_last     (w_last)
   );
 
-  // Issue only in a cycle the design offers it
-  assign issue = issue_want && issue_ready;
+  // Issue only in the cycle after the design offers it, and never twice in a row, as
+  // the scheduler's issue register does
+  logic issue_allowed;
+
+  always @(posedge clk) begin
+    issue_allowed <= rst_n && issue_ready && !issue;
+  end
+
+  assign issue = issue_want && issue_allowed;
 
   // Bank contents of one ensemble; angles past NUM_ANGLES carry junk
   function automatic cfg_bank_t bank_of(input int ensemble);

@@ -132,6 +132,7 @@ module tb_delay_gen;
   int prep_index;
   int prep_wait;
   int issue_wait;
+  logic issue_allowed;
   band_ref_t prepared[$];
   band_ref_t issued[$];
 
@@ -218,6 +219,7 @@ module tb_delay_gen;
     prep_index = 0;
     prep_wait = 0;
     issue_wait = 0;
+    issue_allowed = 1'b0;
     cfg = '0;
     cfg_load = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -284,9 +286,10 @@ module tb_delay_gen;
         end
       end
 
-      // Issue the oldest prepared band when allowed and its gap has passed
+      // Issue the oldest prepared band when allowed and its gap has passed. The ready
+      // allows an issue in the cycle after it, and never two in a row.
       issue = 1'b0;
-      if (issue_ready && prepared.size() > 0) begin
+      if (issue_allowed && prepared.size() > 0) begin
         if (issue_wait >= dg_band_gap(prepared[0].ens, prepared[0].index)) issue = 1'b1;
         else issue_wait++;
       end
@@ -312,7 +315,7 @@ module tb_delay_gen;
       if (issue) begin
         band_ref_t head;
         int b2b;
-        if (!issue_ready) fail("issue without o_issue_ready");
+        if (!issue_allowed) fail("issue without o_issue_ready in the cycle before");
         if (prepared.size() == 0) begin
           fail("issue with no prepared band");
         end else begin
@@ -332,6 +335,8 @@ module tb_delay_gen;
         end
         issue_wait = 0;
       end
+
+      issue_allowed = issue_ready && !issue;
 
       if (out_valid) begin
         check_beat();

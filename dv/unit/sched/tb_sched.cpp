@@ -390,6 +390,7 @@ class Bench {
   std::deque<std::pair<int, long>> prepared_;  // band, ready cycle
   bool prep_ready_driven_ = false;
   bool issue_ready_driven_ = false;
+  bool issue_ready_before_ = false;  // issue ready of the cycle before
   long last_issue_ = -1000000;
   std::deque<std::pair<long, int>> read_dones_;
   std::deque<std::pair<long, int>> credits_;
@@ -889,6 +890,7 @@ void Bench::reset_state() {
   prepared_.clear();
   prep_ready_driven_ = false;
   issue_ready_driven_ = false;
+  issue_ready_before_ = false;
   last_issue_ = -1000000;
   read_dones_.clear();
   credits_.clear();
@@ -1249,7 +1251,8 @@ void Bench::on_prep(const int* obs) {
 }
 
 void Bench::on_issue() {
-  if (!issue_ready_driven_) error("band issued without issue ready");
+  if (!issue_ready_before_) error("band issued without issue ready in the cycle before");
+  if (cycle_ == last_issue_ + 1) error("band issued in the cycle after the one before");
   if (prepared_.empty()) {
     error("band issued with none prepared");
     return;
@@ -1647,7 +1650,10 @@ void Bench::drive(int* drv, svBitVecVal* rdata) {
   // Preparation and issue
   prep_ready_driven_ = prepared_.size() < 2 && chance(0.9) && next >= prep_hold_until_;
   drv[kDrvPrepReady] = prep_ready_driven_;
-  issue_ready_driven_ = !prepared_.empty() && prepared_.front().second <= next && next >= last_issue_ + g_.pairs();
+  // The ready allows an issue in the cycle after it, like the delay generator's, so it
+  // rises on the penultimate beat of a running band
+  issue_ready_before_ = issue_ready_driven_;
+  issue_ready_driven_ = !prepared_.empty() && prepared_.front().second <= next && next + 1 >= last_issue_ + g_.pairs();
   drv[kDrvIssueReady] = issue_ready_driven_;
 
   // Configuration banks: load the bank of the next two ensembles once its last user is done
