@@ -118,9 +118,10 @@ A returned beat passes ``LAND_STAGES`` registers (one) in the fetch before it
 reaches the buffers' write port, and the window counts a row as landed only when its
 last beat leaves them. The landed pointer is therefore also the write position of
 the beat at the port. A read block given ``CHBUF_WR_LAT`` cycle after a write returns
-the new sample, and a band that needs the row issues two cycles after the landing at
-the earliest (the landed pointer and the band's go-ahead are both registered) and
-reads no sooner than six cycles after its issue (``DELAY_ISSUE_LAT`` plus the
+the new sample, and a band that needs the row is chosen for issue two cycles after
+the landing at the earliest (the landed pointer and the band's go-ahead are both
+registered), reaches the delay generator a cycle later, and reads no sooner than six
+cycles after that (``DELAY_ISSUE_LAT`` plus the
 array's four stages to its read request), so no band reads a row before it is
 written. An assertion in the datapath checks, on every band, only that its first
 read comes at least ``CHBUF_WR_LAT`` - 1 cycles after its issue. It guards the
@@ -200,14 +201,17 @@ Delay generator (``cbf_delay_gen``)
        while ``o_cfg_ready`` is set
    * - ``i_prep_valid``, ``o_prep_ready``, ``i_prep_band``
      - valid/ready, ``band_t``
-     - the next band whose table is to be built, in issue order
+     - the next band whose table is to be built, in issue order (the ready is
+       a register)
    * - ``o_issue_ready``
-     - ``logic``
-     - the oldest prepared table is complete and a band may start this cycle
-       (also in the final beat of the running band)
+     - ``logic``, registered
+     - the oldest prepared table is complete and a band may start in the next
+       cycle, if none starts in this one (set from the penultimate beat of the
+       running band)
    * - ``i_issue``
      - ``logic``
-     - start the oldest prepared band; only with ``o_issue_ready``
+     - start the oldest prepared band; only in the cycle after ``o_issue_ready``,
+       and never in two cycles in a row
    * - ``o_valid``, ``o_ctx``
      - ``logic``, ``beat_ctx_t``
      - one beat per band cycle, a fixed latency after ``i_issue``
@@ -221,7 +225,19 @@ Delay generator (``cbf_delay_gen``)
 
 The table of a band is its 8 rows by 64 offsets of ``{rx8, w}``. Tables are built
 one band ahead into two buffers, so a band can be prepared while the previous one
-runs. Slice ``e`` reads ring position ``e mod 64``. The ring's rotate enables and its
+runs.
+
+Both readies toward the scheduler leave from registers, and the scheduler's issue
+does too. A band offered while its build cannot start (the builder is busy, its
+buffer is not free, or its bank's tables are being derived) is taken into a
+one-entry hold, and the ready falls until the held band starts. When the build can
+start at once, the band goes straight to the builder, in the same cycle as without
+the hold. The issue ready runs one cycle ahead of the beats. It rises on the
+penultimate beat of the running band, the scheduler registers the issue, and the
+next band's first beat follows the running band's last one with no gap. Because
+the ready does not see an issue still in the scheduler's register, the scheduler
+never issues in the cycle after an issue. The register costs a cycle only where the
+array is empty, for a band that waited at issue for its table, its rows or a credit. Slice ``e`` reads ring position ``e mod 64``. The ring's rotate enables and its
 buffer select each come from one register per group of ``GROUP_CHANNELS`` positions,
 so no flop loads the whole ring.
 
