@@ -121,11 +121,11 @@ the beat at the port. A read block given ``CHBUF_WR_LAT`` cycle after a write re
 the new sample, and a band that needs the row is chosen for issue two cycles after
 the landing at the earliest (the landed pointer and the band's go-ahead are both
 registered), reaches the delay generator a cycle later, and reads no sooner than six
-cycles after that (``DELAY_ISSUE_LAT`` plus the
-array's four stages to its read request), so no band reads a row before it is
-written. An assertion in the datapath checks, on every band, only that its first
-read comes at least ``CHBUF_WR_LAT`` - 1 cycles after its issue. It guards the
-constants against a longer write path and never looks at a landing time.
+cycles after that (``DELAY_ISSUE_LAT`` plus the array's four stages to its read
+request), so no band reads a row before it is written. An assertion in the datapath
+checks, on every band, only that its first read comes at least ``CHBUF_WR_LAT`` - 1
+cycles after its issue. It guards the constants against a longer write path and
+never looks at a landing time.
 
 A band's range comes from the same arithmetic as the delay generator. The minimum
 delay is at its first row, offset 0 and the leading transmit column, the maximum at
@@ -225,21 +225,27 @@ Delay generator (``cbf_delay_gen``)
 
 The table of a band is its 8 rows by 64 offsets of ``{rx8, w}``. Tables are built
 one band ahead into two buffers, so a band can be prepared while the previous one
-runs.
+runs. Slice ``e`` reads ring position ``e mod 64``. The ring's rotate enables and its
+buffer select each come from one register per group of ``GROUP_CHANNELS`` positions,
+so no flop loads the whole ring. The ring leaves through the buffer select, and the
+array takes it straight into its root registers.
 
 Both readies toward the scheduler leave from registers, and the scheduler's issue
 does too. A band offered while its build cannot start (the builder is busy, its
 buffer is not free, or its bank's tables are being derived) is taken into a
 one-entry hold, and the ready falls until the held band starts. When the build can
 start at once, the band goes straight to the builder, in the same cycle as without
-the hold. The issue ready runs one cycle ahead of the beats. It rises on the
-penultimate beat of the running band, the scheduler registers the issue, and the
-next band's first beat follows the running band's last one with no gap. Because
-the ready does not see an issue still in the scheduler's register, the scheduler
-never issues in the cycle after an issue. The register costs a cycle only where the
-array is empty, for a band that waited at issue for its table, its rows or a credit. Slice ``e`` reads ring position ``e mod 64``. The ring's rotate enables and its
-buffer select each come from one register per group of ``GROUP_CHANNELS`` positions,
-so no flop loads the whole ring.
+the hold.
+
+The issue ready runs one cycle ahead. Set in cycle ``t``, it allows an issue in
+cycle ``t + 1`` as long as none arrives in cycle ``t``. It rises on the penultimate
+beat of the running band, and the scheduler registers the issue, so the next band's
+first beat still follows the running band's last one with no gap. The ready also
+counts the builder's last write a cycle before it lands, so a band that waits for
+its table reaches the array in the same cycle as with an unregistered handshake.
+Because the ready cannot see an issue still in the scheduler's register, the
+scheduler never issues in two cycles in a row. The issue register does cost a cycle
+for a band that waited for its rows or for a credit while the array was empty.
 
 The half-width ``M`` of a row is decoded rather than counted. ``THR[m]`` never
 falls as ``m`` grows, because it is a ceiling and a clamp of ``m * FK``, so the
