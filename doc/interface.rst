@@ -823,8 +823,8 @@ acquisition or the next descriptor for its starts, and under ``PERF_IDLE`` once 
 next ensemble's acquisitions are all complete and only the halt keeps it from
 starting.
 
-The causes are taken where bands are issued and delayed by the two cycles from issue
-to the array. ``PERF_CYCLES`` and the six counters follow ``CTRL.ENABLE`` one cycle
+The causes are taken where the scheduler chooses a band for issue and delayed by the
+three cycles from that choice to the array. ``PERF_CYCLES`` and the six counters follow ``CTRL.ENABLE`` one cycle
 late and together, so a read set up two or more cycles after the access phase of the
 write that clears ``CTRL.ENABLE`` returns final counts. ``PERF_BUSY``,
 ``PERF_STARVED``, ``PERF_STALL_ROWS``, ``PERF_STALL_DELAY``, ``PERF_STALL_OUT`` and
