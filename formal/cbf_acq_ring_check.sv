@@ -106,6 +106,9 @@ module cbf_acq_ring_check
   logic refused_r;
   logic [COUNT_W-1:0] discarded_r;
   logic discard_seen_r;
+  logic grant_r;
+  logic drop_r;
+  logic [INDEX_W-1:0] answer_slot_r;
 
   logic capture_in_epoch;
   logic discard_allowed;
@@ -116,7 +119,9 @@ module cbf_acq_ring_check
         capture_in_epoch = 1'b1;
       end
     end
-    discard_allowed = !capture_in_epoch && !(i_alloc_valid && i_alloc_epoch == i_discard_epoch);
+    // A request still held in the cycle it is answered is not served again
+    discard_allowed = !capture_in_epoch && !(i_alloc_valid && i_alloc_epoch == i_discard_epoch)
+        && !discard_seen_r;
   end
 
   logic [COUNT_W-1:0] discard_victims;
@@ -137,10 +142,16 @@ module cbf_acq_ring_check
       refused_r <= 1'b0;
       discard_seen_r <= 1'b0;
       discarded_r <= '0;
+      grant_r <= 1'b0;
+      drop_r <= 1'b0;
+      answer_slot_r <= '0;
     end else begin
       refused_r <= 1'b0;
       discard_seen_r <= i_discard_valid && discard_allowed;
+      grant_r <= i_alloc_valid && owner_r[pointer_r] == OWNER_FREE;
+      drop_r <= i_alloc_valid && owner_r[pointer_r] != OWNER_FREE;
       if (i_alloc_valid) begin
+        answer_slot_r <= pointer_r;
         pointer_r <= pointer_r + 1'b1;
         if (owner_r[pointer_r] == OWNER_FREE) begin
           owner_r[pointer_r] <= OWNER_CAPTURE;
@@ -190,12 +201,12 @@ module cbf_acq_ring_check
     assert property (@(posedge i_clk)
       !i_rst_n || owner_r[i] == OWNER_FREE || u_dut.epoch_r[i] == epoch_r[i]);
   end
-  assert property (@(posedge i_clk) !i_rst_n || alloc_slot == pointer_r);
-  assert property (@(posedge i_clk)
-    !i_rst_n || alloc_grant == (i_alloc_valid && owner_r[pointer_r] == OWNER_FREE));
-  assert property (@(posedge i_clk)
-    !i_rst_n || alloc_drop == (i_alloc_valid && owner_r[pointer_r] != OWNER_FREE));
-  assert property (@(posedge i_clk) !i_rst_n || discard_ready == discard_allowed);
+  // Answers a cycle after their requests
+  assert property (@(posedge i_clk) !i_rst_n || u_dut.alloc_ptr_r == pointer_r);
+  assert property (@(posedge i_clk) !i_rst_n || alloc_slot == answer_slot_r);
+  assert property (@(posedge i_clk) !i_rst_n || alloc_grant == grant_r);
+  assert property (@(posedge i_clk) !i_rst_n || alloc_drop == drop_r);
+  assert property (@(posedge i_clk) !i_rst_n || discard_ready == discard_seen_r);
   assert property (@(posedge i_clk) !i_rst_n || free_count == shadow_free);
   assert property (@(posedge i_clk) !i_rst_n || refused == refused_r);
   assert property (@(posedge i_clk) !i_rst_n || discard_done == discard_seen_r);

@@ -76,18 +76,20 @@ module tb_acq_ring_check;
     logic claimed;
     logic returned;
     logic discarded;
+    epoch_t last_discard_epoch;
+    always_ff @(posedge clk) last_discard_epoch <= discard_epoch;
     assign granted = u_check.alloc_grant && u_check.alloc_slot == index_t'(i);
     assign completed = complete_valid && complete_slot == index_t'(i);
     assign claimed = claim_valid && claim_slot == index_t'(i);
     assign returned = free_valid && free_slot == index_t'(i);
-    assign discarded = discard_valid && u_check.discard_ready
-        && u_check.u_dut.epoch_r[i] == discard_epoch;
+    // The grant and the discard ready come a cycle after the slot changed owner
+    epoch_t epoch_before;
+    always_ff @(posedge clk) epoch_before <= u_check.u_dut.epoch_r[i];
+    assign discarded = u_check.discard_ready && epoch_before == last_discard_epoch;
 
-    assert property (@(posedge clk) disable iff (!rst_n) granted |=> u_check.u_dut.capture_r[i]);
+    assert property (@(posedge clk) disable iff (!rst_n) granted |-> u_check.u_dut.capture_r[i]);
     assert property (@(posedge clk) disable iff (!rst_n)
-      !u_check.u_dut.capture_r[i] ##1 u_check.u_dut.capture_r[i] |-> $past(
-        granted
-    ));
+      !u_check.u_dut.capture_r[i] ##1 u_check.u_dut.capture_r[i] |-> granted);
     assert property (@(posedge clk) disable iff (!rst_n)
       !u_check.u_dut.ready_r[i] ##1 u_check.u_dut.ready_r[i] |-> $past(
         completed
@@ -98,15 +100,13 @@ module tb_acq_ring_check;
     ));
     assert property (@(posedge clk) disable iff (!rst_n)
       !u_check.u_dut.free_r[i] ##1 u_check.u_dut.free_r[i] |-> $past(
-        returned || discarded
-    ));
+        returned
+    ) || discarded);
 
     // A discard leaves no slot of its epoch in capture
-    epoch_t last_discard_epoch;
-    always_ff @(posedge clk) last_discard_epoch <= discard_epoch;
     assert property (@(posedge clk) disable iff (!rst_n)
-      discard_valid && u_check.discard_ready
-      |=> !(u_check.u_dut.capture_r[i] && u_check.u_dut.epoch_r[i] == last_discard_epoch));
+      u_check.discard_ready
+      |-> !(u_check.u_dut.capture_r[i] && u_check.u_dut.epoch_r[i] == last_discard_epoch));
 
     // Nothing duplicated: a granted slot is not granted again before it is freed
     assert property (@(posedge clk) disable iff (!rst_n)

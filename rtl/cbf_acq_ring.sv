@@ -7,7 +7,9 @@
 // claim or free of a slot in any other state is refused and flagged on o_refused. An
 // epoch-end discard frees in one cycle every ready slot of its epoch, once no slot of
 // that epoch is still being captured. The number of free slots is kept by a counter
-// that moves with the grants, releases and discards, never by counting the flags.
+// that moves with the grants, releases and discards, never by counting the flags. The
+// allocation answer and the discard ready leave from registers, a cycle after the
+// request was served.
 module cbf_acq_ring
   import cbf_pkg::*;
 #(
@@ -17,7 +19,7 @@ module cbf_acq_ring
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    // Acquisition start
+    // Acquisition start, answered next cycle
     input  logic               i_alloc_valid,
     input  logic [EPOCH_W-1:0] i_alloc_epoch,
     input  logic [  SEQ_W-1:0] i_alloc_seq,
@@ -49,7 +51,7 @@ module cbf_acq_ring
     input  logic [INDEX_W-1:0] i_claim_slot,
     input  logic               i_free_valid,
     input  logic [INDEX_W-1:0] i_free_slot,
-    // Epoch-end discard
+    // Epoch-end discard, ready in the cycle after it was served
     input  logic               i_discard_valid,
     input  logic [EPOCH_W-1:0] i_discard_epoch,
     output logic               o_discard_ready,
@@ -89,6 +91,9 @@ module cbf_acq_ring
   logic [SLOTS-1:0][1:0] status_r;
 
   index_t alloc_ptr_r;
+  logic alloc_grant_r;
+  logic alloc_drop_r;
+  index_t alloc_slot_r;
   epoch_t cap_epoch_r;
   seq_t cap_next_r;
   index_t cursor_slot_r;
@@ -113,20 +118,22 @@ module cbf_acq_ring
   slot_mask_t do_release;
   slot_mask_t do_discard;
   logic alloc_take;
+  logic discard_allowed;
   logic discard_take;
   count_t discard_count;
   logic refused;
 
   // Allocation in ring order
   assign alloc_take = i_alloc_valid && free_r[alloc_ptr_r];
-  assign o_alloc_grant = alloc_take;
-  assign o_alloc_drop = i_alloc_valid && !free_r[alloc_ptr_r];
-  assign o_alloc_slot = alloc_ptr_r;
+  assign o_alloc_grant = alloc_grant_r;
+  assign o_alloc_drop = alloc_drop_r;
+  assign o_alloc_slot = alloc_slot_r;
 
-  // A discard waits for the last capture of its epoch
-  assign o_discard_ready = !(|(capture_r & discard_epoch_hit))
+  // A discard waits for the last capture of its epoch. The ready is the served flag, so
+  // a request still held in that cycle is not served twice.
+  assign discard_allowed = !(|(capture_r & discard_epoch_hit))
       && !(i_alloc_valid && i_alloc_epoch == i_discard_epoch);
-  assign discard_take = i_discard_valid && o_discard_ready;
+  assign discard_take = i_discard_valid && !discard_done_r && discard_allowed;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
@@ -197,6 +204,9 @@ module cbf_acq_ring
       ready_r <= '0;
       sched_r <= '0;
       alloc_ptr_r <= '0;
+      alloc_grant_r <= 1'b0;
+      alloc_drop_r <= 1'b0;
+      alloc_slot_r <= '0;
       cap_epoch_r <= '0;
       cap_next_r <= '0;
       cursor_slot_r <= '0;
@@ -214,10 +224,13 @@ module cbf_acq_ring
       ready_r <= ready_nxt;
       sched_r <= sched_nxt;
 
+      alloc_grant_r <= alloc_take;
+      alloc_drop_r <= i_alloc_valid && !free_r[alloc_ptr_r];
       if (i_alloc_valid) begin
-        alloc_ptr_r <= alloc_ptr_r + 1'b1;
-        cap_epoch_r <= i_alloc_epoch;
-        cap_next_r  <= i_alloc_seq + 1'b1;
+        alloc_slot_r <= alloc_ptr_r;
+        alloc_ptr_r  <= alloc_ptr_r + 1'b1;
+        cap_epoch_r  <= i_alloc_epoch;
+        cap_next_r   <= i_alloc_seq + 1'b1;
       end
 
       if (i_move_valid) begin
@@ -258,6 +271,7 @@ module cbf_acq_ring
     end
   end
 
+  assign o_discard_ready = discard_done_r;
   assign o_discard_done = discard_done_r;
   assign o_discard_count = discard_count_r;
   assign o_free_count = free_count_r;
@@ -291,7 +305,7 @@ module cbf_acq_ring
   ) || free_count_r >= $past(
       free_count_r
   ) || $past(
-      o_alloc_grant
+      alloc_take
   ))
   else $error("free count fell without a grant");
 
@@ -299,8 +313,16 @@ module cbf_acq_ring
   assert property (@(posedge i_clk) !i_rst_n || $past(i_rst_n) || free_count_r == count_t'(SLOTS))
   else $error("free count not full after reset");
 
-  // Allocation only into the free slot next in ring order
-  assert property (@(posedge i_clk) !i_rst_n || !o_alloc_grant || free_r[o_alloc_slot]);
+  // A granted slot is in capture when the grant is reported
+  assert property (@(posedge i_clk) !i_rst_n || !o_alloc_grant || capture_r[o_alloc_slot]);
+
+  // One answer per request, in the next cycle
+  assert property (@(posedge i_clk) !i_rst_n || !$past(
+      i_rst_n
+  ) || (o_alloc_grant || o_alloc_drop) == $past(
+      i_alloc_valid
+  ));
+  assert property (@(posedge i_clk) !i_rst_n || !(o_alloc_grant && o_alloc_drop));
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot_checks
     // Exactly one owner; never both ready and free
@@ -325,7 +347,7 @@ module cbf_acq_ring
     ) || !(capture_r[i] && !$past(
         capture_r[i]
     )) || $past(
-        free_r[i] && o_alloc_grant && o_alloc_slot == index_t'(i)
+        free_r[i] && alloc_take && alloc_ptr_r == index_t'(i)
     ));
     assert property (@(posedge i_clk) !i_rst_n || !$past(
         i_rst_n

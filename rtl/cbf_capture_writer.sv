@@ -154,6 +154,8 @@ module cbf_capture_writer
   // Allocation in flight
   logic                                         alloc_valid_r;
   logic                                         alloc_lost_r;
+  logic                                         answer_valid_r;
+  logic                                         answer_lost_r;
   logic          [     EPOCH_W-1:0]             alloc_epoch_r;
   logic          [       SEQ_W-1:0]             alloc_seq_r;
   logic                                         answer_grant;
@@ -253,8 +255,8 @@ module cbf_capture_writer
 
   always_comb begin
     op = OP_IDLE;
-    // A start waits one cycle for the ring's answer
-    if (alloc_valid_r) begin
+    // A start waits two cycles for the ring's answer
+    if (alloc_valid_r || answer_valid_r) begin
       op = OP_IDLE;
     end else if (synth_due) begin
       op = OP_SYNTH_END;
@@ -334,15 +336,19 @@ module cbf_capture_writer
 
   assign o_start = alloc_valid_r;
 
-  // Allocation request, answered by the ring in the cycle it is seen
+  // Allocation request, answered by the ring in the next cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_valid_r <= 1'b0;
-      alloc_lost_r  <= 1'b0;
-      alloc_epoch_r <= '0;
-      alloc_seq_r   <= '0;
+      alloc_valid_r  <= 1'b0;
+      alloc_lost_r   <= 1'b0;
+      answer_valid_r <= 1'b0;
+      answer_lost_r  <= 1'b0;
+      alloc_epoch_r  <= '0;
+      alloc_seq_r    <= '0;
     end else begin
-      alloc_valid_r <= op == OP_LOST || op == OP_START;
+      answer_valid_r <= alloc_valid_r;
+      answer_lost_r  <= alloc_lost_r;
+      alloc_valid_r  <= op == OP_LOST || op == OP_START;
       if (op == OP_LOST || op == OP_START) begin
         alloc_lost_r  <= op == OP_LOST;
         alloc_epoch_r <= epoch_r;
@@ -354,8 +360,8 @@ module cbf_capture_writer
   assign o_alloc_valid = alloc_valid_r;
   assign o_alloc_epoch = alloc_epoch_r;
   assign o_alloc_seq   = alloc_seq_r;
-  assign answer_grant  = alloc_valid_r && i_alloc_grant;
-  assign answer_drop   = alloc_valid_r && i_alloc_drop;
+  assign answer_grant  = answer_valid_r && i_alloc_grant;
+  assign answer_drop   = answer_valid_r && i_alloc_drop;
 
   // Open acquisition
   assign acq_rows_inc  = acq_rows_r + 1'b1;
@@ -372,7 +378,7 @@ module cbf_capture_writer
       acq_slot_addr_r <= '0;
       acq_rows_r      <= '0;
     end else begin
-      if (alloc_valid_r && !alloc_lost_r) begin
+      if (answer_valid_r && !answer_lost_r) begin
         acq_open_r      <= 1'b1;
         acq_grant_r     <= i_alloc_grant;
         acq_track_r     <= trk_wr_r;
@@ -453,8 +459,8 @@ module cbf_capture_writer
     end else begin
       for (int t = 0; t < TRACKERS; t++) begin
         if (answer_grant && trk_wr_r == track_t'(t)) begin
-          trk_ended_r[t]   <= alloc_lost_r;
-          trk_dropped_r[t] <= alloc_lost_r;
+          trk_ended_r[t]   <= answer_lost_r;
+          trk_dropped_r[t] <= answer_lost_r;
           trk_error_r[t]   <= 1'b0;
           trk_slot_r[t]    <= i_alloc_slot;
           trk_length_r[t]  <= '0;
@@ -512,7 +518,7 @@ module cbf_capture_writer
   // Drop counts and interrupt
   // A lost start that gets a slot is a FIFO drop, one that finds the ring full a ring
   // drop. A drop mark after a ring drop is not counted again.
-  assign drop_fifo = (end_by_drop && acq_grant_r) || (answer_grant && alloc_lost_r);
+  assign drop_fifo = (end_by_drop && acq_grant_r) || (answer_grant && answer_lost_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -554,7 +560,8 @@ module cbf_capture_writer
 
   a_ring_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_valid_r |-> i_alloc_grant != i_alloc_drop)
+    (answer_valid_r |-> i_alloc_grant != i_alloc_drop)
+    and (!answer_valid_r |-> !i_alloc_grant && !i_alloc_drop))
   else $error("cbf_capture_writer: ring answer neither grant nor drop");
 
   // Trackers and their outstanding bursts
@@ -583,7 +590,7 @@ module cbf_capture_writer
 
   a_one_drop_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(answer_drop && drop_fifo) && !(end_by_drop && alloc_valid_r))
+    !(answer_drop && drop_fifo) && !(end_by_drop && (alloc_valid_r || answer_valid_r)))
   else $error("cbf_capture_writer: two drop events in one cycle");
 
   a_entry_skid :

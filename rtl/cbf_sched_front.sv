@@ -8,7 +8,9 @@
 // per cycle. An epoch ticket discards the ended epoch's leftover slots and moves the
 // cursor T slots on to sequence 0 of the next epoch. It holds no context and gets no
 // done. While the descriptor engine is halted a looked-up ticket waits before it is
-// accepted, so an ensemble that has not started stays unstarted until RESUME.
+// accepted, so an ensemble that has not started stays unstarted until RESUME. Every
+// request to the ring and the ticket ready leave from registers, a cycle after the
+// decision, because the ring and the descriptor engine act on them in the same cycle.
 module cbf_sched_front
   import cbf_pkg::*;
   import cbf_sched_pkg::*;
@@ -113,10 +115,26 @@ module cbf_sched_front
   logic         [   NUM_CTX-1:0]                 fetch_end_r;
   logic         [   NUM_CTX-1:0]                 band_end_r;
 
+  // Registered ring requests and ticket ready
+  logic                                          move_valid_r;
+  logic         [     SEQ_W-1:0]                 move_seq_r;
+  logic                                          move_next_epoch_r;
+  logic         [   EPOCH_W-1:0]                 move_epoch_r;
+  logic                                          claim_valid_r;
+  slot_t                                         claim_slot_r;
+  logic                                          free_valid_r;
+  slot_t                                         free_slot_r;
+  logic                                          discard_valid_r;
+  logic                                          ticket_ready_r;
+
   // Free engine
   logic                                          freeing_r;
   ctx_t                                          free_ctx_r;
   angle_count_t                                  free_index_r;
+  logic                                          free_start;
+  logic                                          free_last;
+  ctx_t                                          free_pick;
+  logic                                          free_ready;
 
   // Context choice
   logic                                          ctx_available;
@@ -145,8 +163,9 @@ module cbf_sched_front
   logic                run;
   status_e             status;
 
-  // An epoch ticket needs no context or tag
-  assign start = state_r == F_IDLE && i_ticket_valid
+  // An epoch ticket needs no context or tag. The ticket still offered in the cycle of
+  // the registered ready is the one just taken.
+  assign start = state_r == F_IDLE && i_ticket_valid && !ticket_ready_r
       && (i_ticket.kind == ENS_EPOCH || (ctx_available && !i_tag_busy[i_ticket.tag]));
   assign start_ensemble = start && i_ticket.kind != ENS_EPOCH;
   assign epoch_take = state_r == F_EPOCH && i_discard_ready;
@@ -255,21 +274,48 @@ module cbf_sched_front
     end
   end
 
-  // Ring requests. An ended epoch's leftovers are discarded in the cycle the cursor
-  // leaves it.
-  assign o_discard_valid = state_r == F_EPOCH;
-  assign o_discard_epoch = ticket_r.epoch;
-  assign o_move_valid = epoch_take || state_r == F_MOVE;
-  assign o_move_next_epoch = state_r == F_EPOCH;
-  assign o_move_epoch = ticket_r.epoch + 1'b1;
-  assign o_move_seq = (state_r == F_EPOCH) ? ticket_r.seq_limit : ticket_r.seq0;
+  // Ring requests. An ended epoch's leftovers are discarded before the cursor leaves
+  // it. The discard is offered from the cycle we enter F_EPOCH until its ready, which
+  // the ring raises a cycle after the discard was made.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      move_valid_r      <= 1'b0;
+      move_next_epoch_r <= 1'b0;
+      claim_valid_r     <= 1'b0;
+      free_valid_r      <= 1'b0;
+      discard_valid_r   <= 1'b0;
+      ticket_ready_r    <= 1'b0;
+    end else begin
+      move_valid_r <= epoch_take || state_r == F_MOVE;
+      move_next_epoch_r <= epoch_take;
+      claim_valid_r <= claim;
+      free_valid_r <= freeing_r && !free_last;
+      discard_valid_r   <= (start && i_ticket.kind == ENS_EPOCH) || (state_r == F_EPOCH && !epoch_take);
+      ticket_ready_r <= accept || epoch_take;
+    end
+  end
 
+  always_ff @(posedge i_clk) begin
+    move_seq_r   <= (state_r == F_EPOCH) ? ticket_r.seq_limit : ticket_r.seq0;
+    move_epoch_r <= ticket_r.epoch + 1'b1;
+    claim_slot_r <= ans_slot_r;
+    free_slot_r  <= claimed_r[free_ctx_r][free_index_r[ANGLE_W-1:0]];
+  end
+
+  assign o_discard_valid = discard_valid_r;
+  assign o_discard_epoch = ticket_r.epoch;
+  assign o_move_valid = move_valid_r;
+  assign o_move_next_epoch = move_next_epoch_r;
+  assign o_move_epoch = move_epoch_r;
+  assign o_move_seq = move_seq_r;
+
+  // The ring registers the lookup on its side
   assign o_look_valid = state_r == F_LOOK && angle_r != count_r;
   assign o_look_seq = ticket_r.seq0 + SEQ_W'(angle_r);
-  assign o_claim_valid = claim;
-  assign o_claim_slot = ans_slot_r;
+  assign o_claim_valid = claim_valid_r;
+  assign o_claim_slot = claim_slot_r;
 
-  assign o_ticket_ready = accept || epoch_take;
+  assign o_ticket_ready = ticket_ready_r;
   assign o_accept_valid = accept;
   assign o_accept_ctx = fill_r;
   assign o_accept_tag = ticket_r.tag;
@@ -303,11 +349,6 @@ module cbf_sched_front
   assign o_ctx = ctx_r;
 
   // Context life
-  logic free_start;
-  logic free_last;
-  ctx_t free_pick;
-  logic free_ready;
-
   always_comb begin
     free_ready = 1'b0;
     free_pick  = '0;
@@ -381,8 +422,8 @@ module cbf_sched_front
     end
   end
 
-  assign o_free_valid  = freeing_r && !free_last;
-  assign o_free_slot   = claimed_r[free_ctx_r][free_index_r[ANGLE_W-1:0]];
+  assign o_free_valid  = free_valid_r;
+  assign o_free_slot   = free_slot_r;
   assign o_freed_valid = free_last;
   assign o_freed_tag   = ctx_r[free_ctx_r].tag;
 
@@ -395,10 +436,23 @@ module cbf_sched_front
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ticket_ready |-> i_ticket_valid);
 
-  // No ensemble is accepted while held, and a held ticket keeps its lookup
+  // No ensemble is accepted while held, and a held ticket keeps its lookup. The ready
+  // follows the accept by a cycle.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !o_accept_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_hold && i_ticket.kind != ENS_EPOCH |-> !o_ticket_ready);
+                   i_hold && i_ticket.kind != ENS_EPOCH |=> !o_ticket_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ticket_ready |-> $past(
+      o_accept_valid || epoch_take
+  ) && !start);
+
+  // A discard is held, unchanged, until its ready and dropped after it
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_discard_valid && !i_discard_ready |=> o_discard_valid && $stable(
+      o_discard_epoch
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_discard_ready |-> o_discard_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_discard_valid && i_discard_ready |=> !o_discard_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    state_r == F_ACCEPT && i_hold |=> state_r == F_ACCEPT);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -130,6 +130,10 @@ module tb_acq_ring;
   int ref_pointer;
   bit exp_refused;
   bit exp_discard_done;
+  bit exp_grant;
+  bit exp_drop;
+  int exp_slot;
+  int take_slot = -1;
   int exp_discard_count;
 
   // Epochs as capture runs them
@@ -389,7 +393,9 @@ module tb_acq_ring;
       SCHED_DISCARD: begin
         discard_valid = 1'b1;
       end
+      // The request is held in the cycle of its ready, as the scheduler does
       SCHED_DISCARD_DONE: begin
+        discard_valid = 1'b1;
         sched_state = SCHED_START;
       end
       default: sched_state = SCHED_START;
@@ -442,6 +448,9 @@ module tb_acq_ring;
       fail($sformatf("discarded %0d slots, expected %0d", discard_count, exp_discard_count));
     end
     if (sched_state == SCHED_DISCARD_DONE && !discard_done) fail("discard not reported");
+    if (discard_ready !== exp_discard_done) fail("discard ready differs");
+    if (alloc_grant !== exp_grant || alloc_drop !== exp_drop) fail("allocation answer differs");
+    if ((exp_grant || exp_drop) && int'(alloc_slot) != exp_slot) fail("allocation slot differs");
 
     quiet_inputs();
 
@@ -450,14 +459,14 @@ module tb_acq_ring;
     if (chance(p_bad)) drive_refused();
     #1;
 
-    // Allocation and discard against the reference
+    // Allocation and discard against the reference, answered next cycle
     grant = alloc_valid && ref_owner[ref_pointer] == OWNER_FREE;
-    if (alloc_grant !== grant || alloc_drop !== (alloc_valid && !grant)) fail("allocation differs");
-    if (int'(alloc_slot) != ref_pointer) fail("allocation slot differs");
+    exp_grant = grant;
+    exp_drop = alloc_valid && !grant;
+    exp_slot = ref_pointer;
     discard_take = 1'b0;
-    if (discard_valid) begin
+    if (discard_valid && !exp_discard_done) begin
       bit allowed = discard_allowed(sched_epoch - 1, alloc_valid, cap_epoch);
-      if (discard_ready !== allowed) fail("discard ready differs");
       if (!allowed) discard_waits++;
       discard_take = allowed;
       if (discard_take) sched_state = SCHED_DISCARD_DONE;
@@ -584,17 +593,23 @@ module tb_acq_ring;
       fail($sformatf("%s: %0d slots free, expected %0d", what, free_count, want));
     end
     if ($countones(u_dut.free_r) != want) fail($sformatf("%s: free flags differ", what));
+    expect_grant();
     quiet_inputs();
   endtask
 
+  // The grant is checked by the next step
   task automatic take(input int epoch, input int seq, input int slot);
     alloc_valid = 1'b1;
     alloc_epoch = EPOCH_W'(epoch);
     alloc_seq   = SEQ_W'(seq);
-    #1;
-    if (alloc_grant !== 1'b1 || int'(alloc_slot) != slot) begin
-      fail($sformatf("start %0d of epoch %0d not granted slot %0d", seq, epoch, slot));
+    take_slot   = slot;
+  endtask
+
+  task automatic expect_grant();
+    if (take_slot >= 0 && (alloc_grant !== 1'b1 || int'(alloc_slot) != take_slot)) begin
+      fail($sformatf("start not granted slot %0d", take_slot));
     end
+    take_slot = -1;
   endtask
 
   task automatic complete(input int slot);
@@ -642,12 +657,15 @@ module tb_acq_ring;
     discard_valid = 1'b1;
     discard_epoch = EPOCH_W'(0);
     #1;
-    if (discard_ready !== 1'b1) fail("discard of epoch 0 not ready");
+    if (discard_ready !== 1'b0) fail("discard of epoch 0 ready before it was served");
     step_expect(SLOTS - 1, "a take and a discard of two slots in one cycle");
-    if (discard_done !== 1'b1 || int'(discard_count) != 2)
+    if (discard_ready !== 1'b1 || discard_done !== 1'b1 || int'(discard_count) != 2)
       fail("discard of two slots not reported");
+    discard_valid = 1'b1;
+    discard_epoch = EPOCH_W'(0);
     complete(3);
     step_expect(SLOTS - 1, "a completion");
+    if (discard_ready !== 1'b0 || discard_done !== 1'b0) fail("held discard served twice");
     claim_valid = 1'b1;
     claim_slot  = index_t'(3);
     step_expect(SLOTS - 1, "a claim");
@@ -678,6 +696,8 @@ module tb_acq_ring;
     ref_pointer = 0;
     exp_refused = 1'b0;
     exp_discard_done = 1'b0;
+    exp_grant = 1'b0;
+    exp_drop = 1'b0;
     exp_discard_count = 0;
     starts_sent = 0;
     now = 0;

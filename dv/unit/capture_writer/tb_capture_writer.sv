@@ -537,8 +537,25 @@ module tb_capture_writer;
     if (e.row && e.last) acqs[e.acq].ended = 1'b1;
   endfunction
 
+  // The ring answers a request in the next cycle
+  bit answer_due = 1'b0;
+  bit answer_grant;
+  int answer_slot;
+
   function automatic void monitor_alloc();
     if (start !== alloc_valid) fail("start pulse differs from the allocation request");
+    if (answer_due) begin
+      if (int'(alloc_slot) != answer_slot)
+        fail($sformatf("slot %0d, expected %0d", alloc_slot, answer_slot));
+      if (alloc_grant !== answer_grant || alloc_drop !== !answer_grant) begin
+        fail($sformatf(
+             "ring answer grant %0d for slot %0d, model %0d", alloc_grant, answer_slot, answer_grant
+             ));
+      end
+    end else if (alloc_grant !== 1'b0 || alloc_drop !== 1'b0) begin
+      fail("ring answer without a request");
+    end
+    answer_due = alloc_valid;
     if (!alloc_valid) return;
     if (next_alloc >= acqs.size()) begin
       fail("allocation with no start left in the stimulus");
@@ -558,13 +575,8 @@ module tb_capture_writer;
              acqs[id].seq
              ));
       end
-      if (int'(alloc_slot) != model_ptr)
-        fail($sformatf("slot %0d, expected %0d", alloc_slot, model_ptr));
-      if (alloc_grant !== expect_grant || alloc_drop !== !expect_grant) begin
-        fail($sformatf(
-             "ring answer grant %0d for slot %0d, model %0d", alloc_grant, model_ptr, expect_grant
-             ));
-      end
+      answer_grant = expect_grant;
+      answer_slot = model_ptr;
       acqs[id].seen = 1'b1;
       acqs[id].granted = expect_grant;
       acqs[id].slot = model_ptr;
@@ -897,6 +909,7 @@ module tb_capture_writer;
     sample = rst_n && reset_left == 0;
     cycle++;
     if (cycle > TIMEOUT_CYCLES) $fatal(1, "tb_capture_writer: timeout");
+    if (!sample) answer_due = 1'b0;
     if (reset_left > 0) begin
       if (rst_n) begin
         abandon_all();

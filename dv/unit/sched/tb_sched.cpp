@@ -359,8 +359,8 @@ class Bench {
 
   // Engine
   size_t next_item_ = 0;
-  int last_epoch_item_ = -1;
-  long discard_due_ = -1;
+  long discard_at_ = -1;  // the ring's last discard, a cycle ahead of its ticket's ready
+  long discard_item_ = -1;
   int loaded_for_[2] = {-1, -1};
   long cfg_ready_at_[2] = {0, 0};
   bool cfg_load_[2] = {false, false};
@@ -381,6 +381,8 @@ class Bench {
   // Capture
   size_t next_start_ = 0;
   int alloc_driven_ = -1;
+  int alloc_answer_ = -1;  // the start driven a cycle earlier, which the ring answers now
+  bool hold_before_ = false;
   std::deque<std::pair<long, int>> completions_;
   int complete_driven_ = -1;
   int slot_acq_[kSlots];
@@ -865,8 +867,8 @@ void Bench::reset_state() {
   ensembles_ = 0;
   measure_ = false;
   next_item_ = 0;
-  last_epoch_item_ = -1;
-  discard_due_ = -1;
+  discard_at_ = -1;
+  discard_item_ = -1;
   loaded_for_[0] = loaded_for_[1] = -1;
   cfg_ready_at_[0] = cfg_ready_at_[1] = 0;
   cfg_load_[0] = cfg_load_[1] = false;
@@ -882,6 +884,8 @@ void Bench::reset_state() {
   order_.clear();
   next_start_ = 0;
   alloc_driven_ = -1;
+  alloc_answer_ = -1;
+  hold_before_ = false;
   completions_.clear();
   complete_driven_ = -1;
   for (int s = 0; s < kSlots; ++s) slot_acq_[s] = -1;
@@ -1098,9 +1102,8 @@ void Bench::on_accept(int i) {
   last_progress_ = cycle_;
   if (verbose_) std::printf("cycle %ld: ticket %d (%s, tag %d) accepted\n", cycle_, i, kKindName[it.kind], it.tag);
   if (it.kind == kEpoch) {
-    // The ring reports the discard in the next cycle
-    last_epoch_item_ = i;
-    discard_due_ = cycle_ + 1;
+    // The ring made the discard two cycles ahead of the ready and reported it in between
+    if (discard_at_ != cycle_ - 1) error("epoch ticket %d accepted without its discard one cycle before", i);
     return;
   }
   order_.push_back(i);
@@ -1412,20 +1415,23 @@ void Bench::observe(const int* obs, const svBitVecVal* wr) {
     }
   }
 
-  // Ring events
-  if (alloc_driven_ >= 0) {
-    Acq& q = acqs_[alloc_driven_];
+  // Ring events. A start is answered in the cycle after it was driven.
+  if (alloc_answer_ >= 0) {
+    Acq& q = acqs_[alloc_answer_];
     q.started = true;
-    if (obs[kObsAllocGrant]) {
+    if (obs[kObsAllocGrant] && !obs[kObsAllocDrop]) {
       q.granted = true;
       q.slot = obs[kObsAllocSlot];
-      slot_acq_[q.slot] = alloc_driven_;
-      completions_.push_back({cycle_ + q.duration, alloc_driven_});
-    } else if (!obs[kObsAllocDrop]) {
+      slot_acq_[q.slot] = alloc_answer_;
+      completions_.push_back({cycle_ + q.duration, alloc_answer_});
+    } else if (!obs[kObsAllocDrop] || obs[kObsAllocGrant]) {
       error("acquisition start neither granted nor dropped");
     }
-    alloc_driven_ = -1;
+  } else if (obs[kObsAllocGrant] || obs[kObsAllocDrop]) {
+    error("ring answer without an acquisition start");
   }
+  alloc_answer_ = alloc_driven_;
+  alloc_driven_ = -1;
   if (complete_driven_ >= 0) {
     acqs_[complete_driven_].completed = true;
     complete_driven_ = -1;
@@ -1447,14 +1453,15 @@ void Bench::observe(const int* obs, const svBitVecVal* wr) {
       acqs_[k].freed = true;
     }
   }
-  if (discard_due_ >= 0 && (cycle_ == discard_due_) != (obs[kObsDiscardDone] != 0)) {
-    error("epoch ticket discard %s", obs[kObsDiscardDone] ? "came late" : "missing");
-  }
   if (obs[kObsDiscardDone]) {
-    if (last_epoch_item_ < 0) {
+    if (!ticket_driven_ || next_item_ >= items_.size() || items_[next_item_].kind != kEpoch) {
       error("discard outside an epoch ticket");
+    } else if (discard_item_ == long(next_item_)) {
+      error("second discard for epoch ticket %zu", next_item_);
     } else {
-      const Item& it = items_[last_epoch_item_];
+      const Item& it = items_[next_item_];
+      discard_at_ = cycle_;
+      discard_item_ = long(next_item_);
       int expected = 0;
       for (Acq& q : acqs_) {
         if (q.epoch == it.epoch && q.granted && q.completed && !q.claimed && !q.freed && slot_acq_[q.slot] >= 0 &&
@@ -1471,9 +1478,11 @@ void Bench::observe(const int* obs, const svBitVecVal* wr) {
   }
 
   // Tickets and dones. An epoch ticket is no ensemble and may pass a hold.
-  if (hold_driven_ && obs[kObsTicketReady] && next_item_ < items_.size() && items_[next_item_].kind != kEpoch) {
+  // The ready follows the decision by a cycle, so it is judged by the hold of that cycle
+  if (hold_before_ && obs[kObsTicketReady] && next_item_ < items_.size() && items_[next_item_].kind != kEpoch) {
     error("%s ticket of item %zu accepted while held", kKindName[items_[next_item_].kind], next_item_);
   }
+  hold_before_ = hold_driven_;
   if (hold_driven_ && ticket_driven_ && cycle_ >= hold_until_ && items_[next_item_].kind == kRun &&
       acquisitions_complete(int(next_item_))) {
     ++held_ready_;
