@@ -111,6 +111,8 @@ module cbf_capture_writer
 
   // Held entry and the entry in use
   logic                                         entry_held_r;
+  logic                                         entry_held_nxt;
+  logic                                         entry_ready_r;
   logic                                         held_drop_r;
   logic          [       SEQ_W-1:0]             held_lost_r;
   logic                                         held_row_r;
@@ -204,7 +206,7 @@ module cbf_capture_writer
   // out to every bit of its entry register and its FIFO read. An entry offered while
   // the register is empty and not taken in that cycle is held here, and the held copy
   // is served first, so entries reach the steps below in the same cycles as without it.
-  assign o_entry_ready   = !entry_held_r;
+  assign o_entry_ready   = entry_ready_r;
 
   assign entry_valid     = entry_held_r || i_entry_valid;
   assign entry_drop      = entry_held_r ? held_drop_r : i_entry_drop;
@@ -217,13 +219,16 @@ module cbf_capture_writer
   assign entry_epoch_end = entry_held_r ? held_epoch_end_r : i_entry_epoch_end;
   assign entry_seq       = entry_held_r ? held_seq_r : i_entry_seq;
 
+  // The ready is a flop of its own rather than the held flag inverted
+  assign entry_held_nxt  = entry_held_r ? !pop : i_entry_valid && !pop;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      entry_held_r <= 1'b0;
-    end else if (entry_held_r) begin
-      entry_held_r <= !pop;
+      entry_held_r  <= 1'b0;
+      entry_ready_r <= 1'b1;
     end else begin
-      entry_held_r <= i_entry_valid && !pop;
+      entry_held_r  <= entry_held_nxt;
+      entry_ready_r <= !entry_held_nxt;
     end
   end
 
@@ -592,6 +597,10 @@ module cbf_capture_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(answer_drop && drop_fifo) && !(end_by_drop && (alloc_valid_r || answer_valid_r)))
   else $error("cbf_capture_writer: two drop events in one cycle");
+
+  a_entry_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_entry_ready == !entry_held_r)
+  else $error("cbf_capture_writer: entry ready differs from the skid register");
 
   a_entry_skid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
