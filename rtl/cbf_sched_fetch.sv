@@ -132,6 +132,7 @@ module cbf_sched_fetch
   row_t                             last_row_r;
   row_t                             last_tile_img_r;
   row_t                             last_tile_span_r;
+  row_t                             rows_less_one_r;
 
   logic                             queue_bank;
   len_t                             row_count;
@@ -208,6 +209,13 @@ module cbf_sched_fetch
     end
   end
 
+  // The row count less one is taken from the queue head a cycle ahead of the setup, so
+  // that the last row costs one add there. The head and its bank stay put until the
+  // setup pops it.
+  always_ff @(posedge i_clk) begin
+    rows_less_one_r <= row_t'(row_count - 1'b1);
+  end
+
   always_ff @(posedge i_clk) begin
     if (walk_state_r == W_SETUP) begin
       walk_ctx_r <= walk_queue_ctx;
@@ -218,12 +226,12 @@ module cbf_sched_fetch
       last_bands_r <= bands_t'(bands_less_one[TILE_SHIFT-BAND_ROWS_W-1:0]) + 1'b1;
       row_r <= first_row;
       img_row_r <= '0;
-      last_row_r <= row_t'(first_row + row_count - 1'b1);
+      last_row_r <= first_row + rows_less_one_r;
       last_tile_img_r <= row_t'(tiles_less_one) << TILE_SHIFT;
       last_tile_span_r <= row_t'({bands_less_one[TILE_SHIFT-BAND_ROWS_W-1:0], BAND_ROWS_W'(0)})
           + row_t'(BAND_ROWS - 1);
       if (tiles_less_one == '0) begin
-        row_end_r <= row_t'(first_row + row_count - 1'b1);
+        row_end_r <= first_row + rows_less_one_r;
       end else begin
         row_end_r <= first_row + row_t'(TILE_ROWS - 1);
       end
@@ -453,6 +461,10 @@ module cbf_sched_fetch
   assign o_win_land_last = o_wr_valid && land_last_r[LAND_STAGES-1];
 
   // Assertions
+
+  // The staged row count is the setup's own
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   walk_state_r == W_SETUP |-> rows_less_one_r == row_t'(row_count - 1'b1));
 
   // Landed beats reach the buffers exactly LAND_STAGES cycles after the read port
   if (LAND_STAGES < 1) begin : g_bad_land_stages
