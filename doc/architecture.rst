@@ -677,9 +677,13 @@ sees the loss is dropped, and the register file starts no epoch for it.
 Capture writer (``cbf_capture_writer``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The writer takes the entry stream, one step of an entry per cycle, and a start
-waits one cycle for the ring's answer before its rows are handled. A granted start
-gets one of 16 trackers, which counts the bursts of the acquisition that are not yet
+The writer takes the entry stream, one step of an entry per cycle. A start sends its
+allocation request from a register, and the ring's answer comes back from a register
+in the next cycle, so the writer pauses its steps for two cycles before the rows of
+the acquisition are handled. The first row of an acquisition therefore takes seven
+cycles at full size (the start, the two cycles of waiting and four beats), which is
+still within the 7.68 core cycles of a frame, and every later row takes four. A
+granted start gets one of 16 trackers, which counts the bursts of the acquisition that are not yet
 answered. A lost start that gets a slot has a tracker that is born ended and
 dropped. Trackers complete their slots in start order, once their acquisition has
 ended and their count is zero, with status ok, dropped or write error (a write
@@ -687,6 +691,8 @@ error outranks a drop). The writer also numbers the epochs, reports each epoch e
 with its ``T`` to the descriptor engine, and closes epoch 0 with ``T`` = 0 at the
 first arming after reset. Its ready toward capture comes from a skid register
 (see Timing between units), because capture fans it out to the whole entry register.
+The ready is a flop of its own, loaded with the inverse of the skid register's next
+state, so no inverter sits between the register and the port.
 
 Rows go to the RF port's write channels (``cbf_axi_rf_wr``) one beat per cycle into
 a buffer of two bursts. A burst of up to four rows is committed with its last beat,
@@ -711,8 +717,9 @@ another state is refused and flagged.
      - Effect
    * - allocate (epoch, sequence)
      - capture writer
-     - granted in the same cycle if the slot at the allocation pointer is free, else
-       dropped, and the pointer moves one slot on either way
+     - taken in the cycle of the request if the slot at the allocation pointer is
+       free, else dropped, and the pointer moves one slot on either way. The grant
+       or drop, with the slot, is reported in the next cycle.
    * - complete (slot, length, status)
      - capture writer
      - capture to ready
@@ -721,20 +728,34 @@ another state is refused and flagged.
      - moves the cursor, from which sequence numbers of its epoch map to slots
    * - look up (sequence)
      - scheduler
-     - next cycle: the slot, whether capture has seen that start, whether the slot
-       holds it, and whether it is ready
+     - the request is registered on arrival, and the next cycle gives the slot,
+       whether capture has seen that start, whether the slot holds it, and whether
+       it is ready, which the scheduler registers before it decides
    * - claim, free (slot)
      - scheduler
      - ready to scheduler, scheduler to free
    * - discard (epoch)
      - scheduler
      - every ready slot of the epoch to free, once no slot of the epoch is in
-       capture and no allocation of it is made in that cycle
+       capture and no allocation of it is made in that cycle. The ready follows in
+       the next cycle, while the request is still held, and is not served again.
 
 Because the pointer moves on every start, sequence number ``s`` of an epoch always
 sits ``s`` slots after the epoch's first, and the scheduler finds a slot by
 arithmetic from its cursor. A claim wins over a discard of the same slot in one
 cycle.
+
+Every output of the ring toward the capture writer and the scheduler's intake is
+driven from a register, except the lookup answer, which the scheduler takes
+straight into registers. The scheduler drives its move, claim, free and discard
+requests from registers as well, and the ring registers the lookup request, so
+every path between the two units ends at a register at the boundary. The move,
+claim and free reach the ring a cycle after the scheduler decides on them. This
+keeps their order, because the cursor is moved before the first lookup of the
+ticket is answered and a claimed slot is never looked up again. A discard made in
+cycle ``t`` is seen by the scheduler through the ready in ``t + 1``, and the ticket
+ready follows in ``t + 2``. The registers thus add two cycles to an epoch ticket and
+one to an ensemble ticket, and nothing to the lookup of an angle.
 
 Counters (``cbf_counter_split``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -814,8 +835,10 @@ the cycle after a failed record response's handshake on the image port, two cycl
 before its halted state is set, so no ensemble starts once a halt is due. Without
 the hold, a ticket offered before the halt would be accepted as soon as its last
 acquisition landed, because the valid/ready rule does not let the engine withdraw
-it. ``ENS_EPOCH`` tickets pass the hold. The scheduler acts on the hold in the
-cycle it sees it, so the hold leaves the engine straight from a flop. To set that
+it. ``ENS_EPOCH`` tickets pass the hold. The scheduler decides on the hold in the
+cycle it sees it, so the hold leaves the engine straight from a flop. The ticket
+ready leaves the scheduler from a flop too, in the cycle after the decision, and
+the scheduler does not start on the ticket still offered in that cycle. To set that
 flop in time, the image port hands the record response over in the cycle of its
 handshake, and the engine registers it for its record logic beside the hold.
 
