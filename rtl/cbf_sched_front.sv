@@ -125,6 +125,7 @@ module cbf_sched_front
   logic                                          free_valid_r;
   slot_t                                         free_slot_r;
   logic                                          discard_valid_r;
+  logic                                          discard_valid_nxt;
   logic                                          ticket_ready_r;
 
   // Free engine
@@ -277,6 +278,9 @@ module cbf_sched_front
   // Ring requests. An ended epoch's leftovers are discarded before the cursor leaves
   // it. The discard is offered from the cycle we enter F_EPOCH until its ready, which
   // the ring raises a cycle after the discard was made.
+  assign discard_valid_nxt = (start && i_ticket.kind == ENS_EPOCH)
+      || (state_r == F_EPOCH && !epoch_take);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       move_valid_r      <= 1'b0;
@@ -286,12 +290,12 @@ module cbf_sched_front
       discard_valid_r   <= 1'b0;
       ticket_ready_r    <= 1'b0;
     end else begin
-      move_valid_r <= epoch_take || state_r == F_MOVE;
+      move_valid_r      <= epoch_take || state_r == F_MOVE;
       move_next_epoch_r <= epoch_take;
-      claim_valid_r <= claim;
-      free_valid_r <= freeing_r && !free_last;
-      discard_valid_r   <= (start && i_ticket.kind == ENS_EPOCH) || (state_r == F_EPOCH && !epoch_take);
-      ticket_ready_r <= accept || epoch_take;
+      claim_valid_r     <= claim;
+      free_valid_r      <= freeing_r && !free_last;
+      discard_valid_r   <= discard_valid_nxt;
+      ticket_ready_r    <= accept || epoch_take;
     end
   end
 
