@@ -56,7 +56,7 @@ def elaborate(file_list, folder):
     netlist = os.path.join(folder, "cbf_top.json")
     options = " ".join("-D " + name for name in defines + ["SYNTHESIS"])
     script = (f"read_slang --keep-hierarchy --ignore-assertions {options} --top cbf_top "
-              f"{' '.join(sources)}; hierarchy -top cbf_top; proc; opt_clean; write_json {netlist}")
+              f"{' '.join(sources)}; hierarchy -top cbf_top; proc; opt -fast -mux_undef; opt_clean; write_json {netlist}")
     result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
     if result.returncode != 0 or not os.path.exists(netlist):
         sys.exit(f"unit_boundaries: elaboration failed\n{result.stdout}{result.stderr}")
