@@ -4,7 +4,8 @@
 // BUF_WINDOW consecutive positions every cycle. The write port and the read valid are
 // registered into one copy per group of GROUP_CHANNELS channels, so no flop drives the
 // banks of more than one group, and a read in the cycle of a write returns the old
-// sample.
+// sample. The window leaves through the bank order mux, so every reader must take it
+// straight into registers.
 
 module cbf_chbuf
   import cbf_pkg::*;
@@ -75,12 +76,20 @@ module cbf_chbuf
     end
   end
 
-  // Read copies and addresses: bank 1 holds block b or b - 1, bank 0 block b or b + 1.
-  // Addresses are per channel and load in every cycle, only the valid is copied.
+  // Read addresses and copies: bank 1 holds block b or b - 1, bank 0 block b or b + 1.
+  // The banks register their own read addresses, so the address ports reach only
+  // flops. Only the valid is copied, since the addresses and flags are per channel.
   (* keep *)logic  [  GROUPS-1:0]                rd_valid_r;
   logic  [CHANNELS-1:0]                rd_odd_r;
   logic  [CHANNELS-1:0]                data_odd_r;
-  word_t [CHANNELS-1:0][NUM_BANKS-1:0] rd_word_r;
+  word_t [CHANNELS-1:0][NUM_BANKS-1:0] rd_word;
+
+  always_comb begin
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      rd_word[channel][0] = word_t'((i_rd_block[channel] + block_t'(1)) >> 1);
+      rd_word[channel][1] = word_t'(i_rd_block[channel] >> 1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -92,9 +101,7 @@ module cbf_chbuf
 
   always_ff @(posedge i_clk) begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      rd_odd_r[channel]     <= i_rd_block[channel][0];
-      rd_word_r[channel][0] <= word_t'((i_rd_block[channel] + block_t'(1)) >> 1);
-      rd_word_r[channel][1] <= word_t'(i_rd_block[channel] >> 1);
+      rd_odd_r[channel] <= i_rd_block[channel][0];
       if (rd_valid_r[channel/GROUP_CHANNELS]) begin
         data_odd_r[channel] <= rd_odd_r[channel];
       end
@@ -110,16 +117,17 @@ module cbf_chbuf
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       cbf_ram_flop #(
-          .WORDS (BANK_WORDS),
-          .LANES (BUF_BLOCK),
-          .LANE_W(SAMPLE_W)
+          .WORDS           (BANK_WORDS),
+          .LANES           (BUF_BLOCK),
+          .LANE_W          (SAMPLE_W),
+          .READ_ADDRESS_REG(1'b1)
       ) u_ram (
           .i_clk    (i_clk),
           .i_wr_en  (wr_sel_r[GROUP][bank] ? wr_lane_r[GROUP] : '0),
           .i_wr_addr(wr_word_r[GROUP]),
           .i_wr_data({BUF_BLOCK{wr_data_r[GROUP][LANE]}}),
           .i_rd_en  (rd_valid_r[GROUP]),
-          .i_rd_addr(rd_word_r[channel][bank]),
+          .i_rd_addr(rd_word[channel][bank]),
           .o_rd_data(bank_data[bank])
       );
     end
