@@ -35,14 +35,16 @@ module cbf_interp_array
     output logic                                           o_read_done
 );
 
-  // Stage of each step, counted in cycles after i_valid. From the window the slice
-  // takes one stage for the taps and coefficients, one for the partial products,
-  // one per level of the tap tree and one to join its halves, and two for the weight.
+  // Stage of each step, counted in cycles after i_valid. From the window register
+  // the slice takes one stage for the taps and coefficients, one for the partial
+  // products, one per level of the tap tree and one to join its halves, and two for
+  // the weight.
   localparam int INPUT_STAGE = 1;
   localparam int COPY_STAGE = 2;
   localparam int DELAY_STAGE = 3;  // registered in the slices
   localparam int RD_STAGE = 4;
-  localparam int WINDOW_STAGE = RD_STAGE + CHBUF_RD_LAT;
+  localparam int DATA_STAGE = RD_STAGE + CHBUF_RD_LAT;  // window at the buffers' port
+  localparam int WINDOW_STAGE = DATA_STAGE + 1;  // registered in the slices
   localparam int PRODUCT_STAGE = WINDOW_STAGE + 1;
   localparam int WEIGHT_STAGE = PRODUCT_STAGE + 2 + $clog2(NUM_TAPS + 1);  // taps and rounding leaf
   localparam int OUT_STAGE = WEIGHT_STAGE + 2;
@@ -270,14 +272,14 @@ module cbf_interp_array
   //
   // It is taken from the returning data rather than from the request, so that the
   // scheduler never frees a row that a read in flight still has to fetch, whatever
-  // CHBUF_RD_LAT is.
+  // CHBUF_RD_LAT is. The window register in the slices only holds data already read.
   logic read_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_done_r <= 1'b0;
     end else begin
-      read_done_r <= valid_r[WINDOW_STAGE-1] && ctx_r[WINDOW_STAGE-1].final_cycle;
+      read_done_r <= valid_r[DATA_STAGE-1] && ctx_r[DATA_STAGE-1].final_cycle;
     end
   end
 

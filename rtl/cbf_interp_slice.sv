@@ -1,7 +1,8 @@
 // Interpolation slice of one channel. It keeps the delays of its own column, asks
 // the channel buffer for the window that starts at the depth-0 row n - 2, and while
 // the read is in flight it carries each depth's rise over that row and its phase.
-// Every depth then picks its six taps and its coefficients (phases above 32 take
+// The window is registered as it arrives, because the buffers drive it through
+// their bank order mux. Every depth then picks its six taps and its coefficients (phases above 32 take
 // the stored set 64 - p in reverse order), multiplies each in two halves and sums
 // the products in a tree before the weight is applied, also in two halves. Every
 // rounding rides as a carry or a tree leaf, so no stage adds after a multiply.
@@ -20,7 +21,7 @@ module cbf_interp_slice
     input pos_t                           i_pos_lead,
     input len_t                           i_length_lead,
 
-    // Window read, CHBUF_RD_LAT cycles from block to data
+    // Window read, CHBUF_RD_LAT cycles from block to data, taken into registers
     output block_t                   o_rd_block,
     input  sample_t [BUF_WINDOW-1:0] i_rd_data,
 
@@ -50,6 +51,7 @@ module cbf_interp_slice
   localparam int SUM_ROUND = 1 << (FSUM_SHIFT - 1);
   localparam int HIGH_LEAVES = NUM_TAPS + 1;
   localparam int LEVELS = $clog2(HIGH_LEAVES);
+  localparam int WINDOW_LAT = CHBUF_RD_LAT + 1;  // buffer read and window register
 
   if (BUF_BLOCK - 1 + SPAN > BUF_WINDOW) begin : g_span_check
     $error("a window of %0d positions cannot hold a span of %0d", BUF_WINDOW, SPAN);
@@ -153,7 +155,7 @@ module cbf_interp_slice
   block_t                         rd_block_r;
   request_ctrl_t                  request_r;
   window_ctrl_t                   ctrl_clamped;
-  window_ctrl_t  [CHBUF_RD_LAT:1] ctrl_r;
+  window_ctrl_t  [  WINDOW_LAT:1] ctrl_r;
 
   always_comb begin
     ctrl_clamped.win_off = request_r.win_off;
@@ -167,21 +169,28 @@ module cbf_interp_slice
     rd_block_r <= first_pos[POS_W-1:OFF_W];
     request_r  <= request_nxt;
     ctrl_r[1]  <= ctrl_clamped;
-    for (int stage = 2; stage <= CHBUF_RD_LAT; stage++) begin
+    for (int stage = 2; stage <= WINDOW_LAT; stage++) begin
       ctrl_r[stage] <= ctrl_r[stage-1];
     end
   end
 
   assign o_rd_block = rd_block_r;
 
+  // Window register, loaded in every cycle
+  sample_t [BUF_WINDOW-1:0] window_r;
+
+  always_ff @(posedge i_clk) begin
+    window_r <= i_rd_data;
+  end
+
   // Window positions, zero outside the acquisition
   window_ctrl_t            ctrl;
   sample_t      [SPAN-1:0] span;
 
-  assign ctrl = ctrl_r[CHBUF_RD_LAT];
+  assign ctrl = ctrl_r[WINDOW_LAT];
 
   always_comb begin
-    span = i_rd_data[ctrl.win_off+:SPAN];
+    span = window_r[ctrl.win_off+:SPAN];
     for (int position = 0; position < SPAN; position++) begin
       if ((count_t'(position) < ctrl.lead) || (count_t'(position) >= ctrl.room)) begin
         span[position] = '0;

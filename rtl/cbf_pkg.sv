@@ -136,7 +136,7 @@ package cbf_pkg;
   localparam int LAND_STAGES = 1;  // RF read beat to the buffers' write port
   localparam int CHBUF_WR_LAT = 1;  // write port to the first read that returns the sample
   localparam int CHBUF_RD_LAT = 2;  // read block to window data
-  localparam int INTERP_LATENCY = CHBUF_RD_LAT + 12;  // interpolation array, beat in to contributions out
+  localparam int INTERP_LATENCY = CHBUF_RD_LAT + 13;  // interpolation array, beat in to contributions out
   localparam int DELAY_ISSUE_LAT = 2;  // band issue to the delay generator's first beat
   localparam int OUT_BUFFERS = 4;  // output band buffers, one credit each
 
