@@ -290,8 +290,18 @@ in cycle ``t`` is returned by a read block given in cycle ``t + 1``
 
 The read blocks and window order flags are per channel and need no copies. Word,
 lane, samples and read addresses load in every cycle, since only the selects and
-valids carry meaning, so the write and read valids drive no wide enables. The read
-path keeps its two cycles (``CHBUF_RD_LAT``).
+valids carry meaning, so the write and read valids drive no wide enables.
+
+A read takes two cycles (``CHBUF_RD_LAT``). In the first, each bank registers its
+word address itself (the flop RAM's ``READ_ADDRESS_REG``), so the bank's address
+port reaches only flops. We need this at full size, where the flop RAM is
+synthesized once and kept as a module. Its read mux then takes nearly the whole
+period from the address port, which leaves less time than a read word register in
+front of it and the inverter behind that flop take, and more so at 64 channels and
+up, where the bank's address pins load twice as much. In the second cycle the
+banks read into their read registers. The two halves are then put in window order
+by a mux per channel that drives ``o_rd_data``, so every reader must take the
+window straight into registers, as the slices do.
 
 Interpolation array (``cbf_interp_array``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -356,15 +366,23 @@ from the tap lead and from the band's length. The two differences are clamped to
 span in the first cycle of the buffer read. An assertion checks each slice's
 registered column against the root's pair.
 
-The slice's pipeline takes 14 cycles (``INTERP_LATENCY``, ``CHBUF_RD_LAT + 12``):
+The slice also takes the window from the buffers straight into a register of its
+own, the cycle after the banks' read registers. The buffers drive it through their
+bank order mux, and the window pick behind the port takes most of the cycle. A
+window register on the buffers' side would not do at full size, because the slice is
+synthesized once as a kept module and leaves its window port less time than a flop
+and the inverter behind it take. The band's read done pulses when its last window
+reaches the slices, because their window registers hold only data already read.
+
+The slice's pipeline takes 15 cycles (``INTERP_LATENCY``, ``CHBUF_RD_LAT + 13``):
 the delay base and the receive delays registered at the array's input, their group
 copies, the delay add (registered in the slice), the column pick and window request,
-two cycles of buffer read, the taps and coefficients picked and registered, two
-partial products per tap (the coefficient split at bit 6), a tap sum of three levels
-per half and one add where the halves meet, and the weight in two halves (split at
-bit 9). Each depth decodes its phase into one-hot lines for the 33 stored sets,
-phase ``p`` and ``64 - p`` on the same line, which all six taps share, and reverses
-the picked taps' coefficients for phases above 32.
+two cycles of buffer read, the window register, the taps and coefficients picked and
+registered, two partial products per tap (the coefficient split at bit 6), a tap sum
+of three levels per half and one add where the halves meet, and the weight in two
+halves (split at bit 9). Each depth decodes its phase into one-hot lines for the 33
+stored sets, phase ``p`` and ``64 - p`` on the same line, which all six taps share,
+and reverses the picked taps' coefficients for phases above 32.
 
 No stage of the slice adds after a multiply. A rounding ``(p + 2^(k-1)) >>> k``
 equals ``(p >>> k) + p[k-1]``, so each product is registered shifted, together with
