@@ -152,10 +152,10 @@ module cbf_interp_slice
   //
   // The limits are clamped in the cycle after the request, to keep the compares
   // off the path from the array's delay registers into the slice.
-  block_t                         rd_block_r;
-  request_ctrl_t                  request_r;
-  window_ctrl_t                   ctrl_clamped;
-  window_ctrl_t  [  WINDOW_LAT:1] ctrl_r;
+  block_t                       rd_block_r;
+  request_ctrl_t                request_r;
+  window_ctrl_t                 ctrl_clamped;
+  window_ctrl_t  [WINDOW_LAT:1] ctrl_r;
 
   always_comb begin
     ctrl_clamped.win_off = request_r.win_off;

@@ -24,8 +24,8 @@ module cbf_ram_flop #(
     output logic [ LANES-1:0][LANE_W-1:0] o_rd_data
 );
 
-  logic [LANES-1:0][LANE_W-1:0] mem_r[WORDS];
-  logic [LANES-1:0][LANE_W-1:0] rd_data_r;
+  logic [ LANES-1:0][LANE_W-1:0] mem_r     [WORDS];
+  logic [ LANES-1:0][LANE_W-1:0] rd_data_r;
   logic [ADDR_W-1:0]             rd_addr;
 
   // Storage
