@@ -146,8 +146,10 @@ def graph(flat):
         directions = cell["port_directions"]
         inputs = {pin: bits for pin, bits in connections.items() if directions.get(pin) == "input"}
         outputs = {pin: bits for pin, bits in connections.items() if directions.get(pin) == "output"}
+        # A clocked read, or a read of a register array at a fixed index, is a register
         clocked_read = kind.startswith("$memrd") and int(cell["parameters"].get("CLK_ENABLE", "0"), 2)
-        if kind in REGISTERS or clocked_read:
+        fixed_read = kind.startswith("$memrd") and all(bit is None for bit in connections.get("ADDR", []))
+        if kind in REGISTERS or clocked_read or fixed_read:
             target = next((bit for bits in outputs.values() for bit in bits if bit is not None), None)
             for pin, bits in inputs.items():
                 if pin in DATA_PINS:
