@@ -1857,8 +1857,12 @@ int Bench::step(const int* obs, const svBitVecVal* wr, int* drv, svBitVecVal* rd
     return 0;
   }
   observe(obs, wr);
-  if (reset_at_ >= 0 && cycle_ - phase_start_ >= reset_at_) {
-    // Core reset in mid-traffic: the phase is dropped, and only its being busy is checked
+  // Core reset in mid-traffic, at the first cycle from the drawn one in which RF bursts,
+  // bands or ensembles are in progress. The phase is dropped, and only its being busy
+  // is checked.
+  const bool reset_idle = bursts_.empty() && in_flight_.empty() && order_.empty();
+  const long reset_late = reset_at_ + 20000;
+  if (reset_at_ >= 0 && cycle_ - phase_start_ >= reset_at_ && (!reset_idle || cycle_ - phase_start_ >= reset_late)) {
     int held = 0;
     for (const Acq& q : acqs_) held += q.claimed && !q.freed;
     std::printf("phase %s: core reset at cycle %ld with %zu RF bursts outstanding, %zu bands in the array, "
