@@ -2,9 +2,10 @@
 
 // Each depth and column keeps tx + 2^14 + ((2 - T0) << 15) in Q.23, so its bits
 // [37:15] are the base tx8 - T0 + 2. The accumulators are seeded at issue from the
-// buffer of the band and add S once per beat. Each is split at bit 24 with the carry of
+// buffer of the band and add S once per beat. Each is split at bit 19 with the carry of
 // the low half registered, so the value is high + carry : low and the output register
-// resolves the carry with a 14-bit increment.
+// resolves the carry with a 19-bit increment. The even split keeps both adds short,
+// because the low add's slope register fans out to every accumulator.
 
 module cbf_delay_tx
   import cbf_pkg::*;
@@ -30,7 +31,7 @@ module cbf_delay_tx
 
   localparam int TXA_SHIFT = TX_FRAC - RX_FRAC;
   localparam int TXA_W = BASE_W + TXA_SHIFT;
-  localparam int TXA_LO_W = 24;
+  localparam int TXA_LO_W = 19;
   localparam int TXA_HI_W = TXA_W - TXA_LO_W;
 
   logic [1:0][NUM_DEPTHS-1:0][1:0][TXA_W-1:0] seed_r;
