@@ -18,6 +18,8 @@ OTHER_ROW = re.compile(
 FLOW_040 = re.compile(
     r"FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); (.*?) (?:is )?(met with|missed by) ([\d.]+) ps"
 )
+ESTIMATE_PATH = re.compile(r"^Path from \S+ to \S+: starts at -?[\d.]+, arrives at -?[\d.]+, "
+                           r"is needed at -?[\d.]+, slack (-?[\d.]+)$", re.M)
 RESULT_KEYS = ("cells", "registers", "area", "worst slack", "total negative slack")
 
 
@@ -51,7 +53,12 @@ def summarize(folder, top):
         raise ReportError("synthesis log has errors: " + errors[0])
     estimate = check(FLOW_040.search(log), "synthesis log has no estimate note (FLOW-040) in a known form")
     estimate_area = float(estimate.group(3))
-    estimate_slack = (-1.0 if estimate.group(5) == "missed by" else 1.0) * float(estimate.group(6))
+    estimate_summary = (-1.0 if estimate.group(5) == "missed by" else 1.0) * float(estimate.group(6))
+    # The FLOW-040 note leaves out paths that end at a kept module's pins, which the
+    # estimate report lists, so the estimate is the worst of both
+    estimate_paths = [float(slack) for slack in ESTIMATE_PATH.findall(read("estimate.rpt"))]
+    check(estimate_paths, "estimate report lists no path")
+    estimate_slack = min([estimate_summary] + estimate_paths)
     latest = re.search(r"FLOW-046\] the latest path runs from (\S+) to (\S+);", log)
     sdc_warnings = [line for line in log.splitlines() if re.search(r"\[SDC-\d+\]", line)]
     results = {}
@@ -98,6 +105,7 @@ def summarize(folder, top):
            f"cells {int(results['cells'])}, registers {int(results['registers'])}, area {float(area.group(1)):.1f} um2",
            f"estimate with layout (FLOW-040): {int(estimate.group(1))} cells, area {estimate_area:.1f}, "
            f"{estimate.group(4)} slack {estimate_slack:+.0f} ps"
+           + (f" (note {estimate_summary:+.0f} ps)" if round(estimate_slack) < round(estimate_summary) else "")
            + (f", latest path {latest.group(1)} -> {latest.group(2)}" if latest else "")]
     if sdc_warnings:
         out += [f"constraints: {len(sdc_warnings)} lines not run"] + ["  " + line for line in sdc_warnings]
@@ -133,7 +141,7 @@ def summarize(folder, top):
     if abs(results["worst slack"] - min(worsts)) > 0.2:
         raise ReportError(f"worst slack {results['worst slack']} of the results differs from "
                           f"{min(worsts)} of the clock groups")
-    failed = failed or results["worst slack"] < 0
+    failed = failed or results["worst slack"] < 0 or estimate_slack < 0
     out.append(f"  design worst {results['worst slack']:.1f}, total negative {results['total negative slack']:.1f}")
 
     check(paths, "paths report lists no path")
@@ -161,7 +169,7 @@ def main():
     print(text)
     (args.folder / "summary.txt").write_text(text + "\n")
     if failed:
-        print("synth summary: FAIL (negative slack or constraints not run)", file=sys.stderr)
+        print("synth summary: FAIL (negative slack in the report or the estimate, or constraints not run)", file=sys.stderr)
         return 1
     return 0
 
