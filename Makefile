@@ -52,7 +52,7 @@ BENCH_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/cover/* dv/sim_models/* dv/model/*.
 all: lint test elab
 
 help:
-	@echo "targets: lint test test-full elab accuracy accuracy-large accuracy-rtl coverage formal mutants unit-NAME (SIZE=full|small) clean"
+	@echo "targets: lint boundaries test test-full elab accuracy accuracy-large accuracy-rtl coverage formal mutants unit-NAME (SIZE=full|small) clean"
 
 # Lint: Verilator and slang on each shipped build
 lint:
@@ -61,6 +61,12 @@ lint:
 	  $(VERILATOR) --lint-only -Wall --top-module $(LINT_TOP) -F $$f -F $(SIM_MODELS); \
 	  $(SLANG) --top $(LINT_TOP) -F $$f -F $(SIM_MODELS) --error-limit 20 -Wextra -Werror=unused-but-set-variable; \
 	done
+
+# Paths between units with logic in two units, which unit-by-unit synthesis at full
+# size would not time whole (syn/unit_boundaries.py, on the reduced build)
+.PHONY: boundaries
+boundaries:
+	$(PYTHON) syn/unit_boundaries.py --list $(RTL_SMALL)
 
 # Self-checking unit and top-level tests. At full size only the tests of
 # dv/ci_full.txt run here, their first seed; test-full runs every other full-size seed.

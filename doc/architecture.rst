@@ -928,90 +928,48 @@ the sums.
 Timing between units
 --------------------
 
-At full size the block is synthesized unit by unit (``make synth-unit``), so a path
-that starts in one unit and ends in another is never timed whole there. Every unit
-output that is driven straight from a register is safe, since the default input
-delay of 30% of the period at the receiving unit is far more than a register needs.
-The outputs below have logic between their last register and the port, so their
-paths are timed whole only in the synthesis of the whole block, which runs at the
-reduced size and at 32 and 64 channels by eight depths (``rtl/cbf_ch32.f`` and
-``rtl/cbf_ch64.f``), not at full size.
+At full size the block is synthesized unit by unit (``make synth-unit``), each unit
+against the same port budgets of 30% of the period outside it. A path from a
+register in one unit to a register in another is therefore timed whole only if its
+logic lies in one unit, so that the other end holds nothing but the launching or the
+capturing register (with its own enable and synchronous reset). Every path between
+units keeps to that rule. Where a unit's output had logic behind its last register
+and its receiver had logic before its first, one end was registered:
 
-The list comes from ``syn/unit_outputs.py``, which elaborates each unit of the
-reduced build and reports every output port whose cone reaches the port through a
-cell other than a register. Outputs that go only to the block's own ports keep the
-block's port budgets and are not listed.
-
-.. list-table:: Unit outputs with logic behind their last register
+.. list-table:: Boundaries registered for unit-by-unit timing
    :header-rows: 1
 
-   * - Driver and port
-     - Receiver
-     - What it drives
-   * - acquisition ring ``o_alloc_grant``, ``o_alloc_drop``
-     - capture writer
-     - tracker and open-acquisition updates, drop counts
-   * - acquisition ring ``o_look_*``, ``o_discard_ready``
-     - scheduler
-     - lookup results, slot claims, epoch-ticket acceptance and the ring move
-   * - scheduler ``o_ring_move_*``, ``o_ring_look_valid``, ``o_ring_look_seq``,
-       ``o_ring_claim_valid``, ``o_ring_free_valid``, ``o_ring_free_slot``,
-       ``o_ring_discard_valid``
-     - acquisition ring
-     - cursor move and slot owner changes
-   * - scheduler ``o_ticket_ready``
-     - descriptor engine
-     - ticket handshake
-   * - delay generator ``o_prep_ready``, ``o_issue_ready``
-     - scheduler
-     - band preparation and issue
-   * - scheduler ``o_dp_issue``
-     - delay generator
-     - table turn of the next band
-   * - delay generator ``o_ring``
-     - interpolation array
-     - delays and weights into the slices
-   * - channel buffers ``o_rd_data``
-     - interpolation array
-     - window data (bank select after the read registers)
-   * - compound accumulator ``o_valid``
-     - output stage
-     - pixel writes into the band buffers
-   * - image port ``o_img_aw_ready``, ``o_img_w_ready``
-     - output stage
-     - AW and W handshakes of the image writes
-   * - image port ``o_rec_ready``, ``o_rd_ready``, ``o_rec_resp_*``
-     - descriptor engine
-     - record writes, descriptor reads and the record's write response, which the
-       engine registers
-   * - image port ``o_tag_idle``
-     - descriptor engine
-     - record order
-   * - descriptor engine ``o_rec_valid``
-     - image port
-     - record write, and through the image port's AW ready the output stage
-   * - capture ``o_arming``
-     - register file
-     - arming handshake
-   * - descriptor engine ``o_arm_hold``, ``o_busy``
-     - register file, capture
-     - arming and status
+   * - Boundary
+     - Register
+     - Cycles added
+   * - ring grant and drop to the capture writer
+     - at the ring
+     - one, in the writer's wait for the answer
+   * - ring discard ready, scheduler ring requests and ticket ready
+     - at the scheduler and the ring
+     - one per handshake, none on the lookups, which both ends already registered
+   * - band issue, prepare ready and issue ready between the scheduler and the
+       delay generator
+     - at both ends, the issue ready computed a cycle ahead
+     - none on back-to-back bands
+   * - channel buffer read address and read data
+     - in the flop RAM (address) and in each slice (window)
+     - one in the array's latency
+   * - compound accumulator valid, image port readies, record response and tag
+       idle flags, engine outputs, capture's arming
+     - at the driver, skid entries for the image port's readies
+     - one on the ticket hold after a failed record write, none elsewhere
+   * - capture writer entry ready
+     - skid register, below
+     - none
 
-Two outputs that were on this list are now registered at the boundary: the capture
-writer's entry ready toward capture (a skid register, below) and the descriptor
-engine's hold of the scheduler's intake (a flop in the engine).
-
-Budgets at both ends were tried for the others, with the arrival at the boundary as
-a share of the period, an output delay in the driving unit and an input delay in the
-receiving one. Every unit then met setup in its synthesis report, but most missed
-the synthesis tool's layout estimate on the paths into the budgeted output ports (by
-up to 231 ps in the channel buffers), and no split of the period let the ring, the
-scheduler and the descriptor engine meet together, because the ring's lookups come
-0.8 to 1.1 ns after the clock and the scheduler passes the ring's discard ready on
-to the ring's move and to the ticket handshake, so one cycle holds logic in three
-units. The budgets were therefore not adopted. Registering the ring's lookup
-results and its discard ready would cut that chain, at the cost of a cycle in each
-handshake.
+``make boundaries`` runs ``syn/unit_boundaries.py``, which elaborates the reduced
+block with its hierarchy, follows every register-to-register path bit by bit, and
+fails if one holds logic in two units. Before these registers it listed 28 kinds of
+such path, the longest chain running from the ring through the scheduler into the
+descriptor engine. Budgets at both ends were tried first and not adopted, because
+most units then missed the synthesis tool's layout estimate on the budgeted ports and
+no split of the period served the ring, the scheduler and the engine together.
 
 The skid register keeps full throughput and adds no latency. While it is empty the
 writer works on capture's entry directly, and the ready is high. An entry that is
