@@ -591,7 +591,8 @@ first shown by a test that failed, then fixed.
        (26 bits) and of the weight product (30 bits) in the product's own stage.
      - low
      - The rounding bit is carried into the next add, and the tap sum's rounding
-       is a constant leaf of its tree. The latency stays 14 cycles.
+       is a constant leaf of its tree. The latency stayed 14 cycles (15 since
+       the slice registers its window, row 65).
      - ``interp_slice`` and ``datapath`` unit tests at both sizes
    * - 55
      - The interpolation array missed the synthesis tool's layout estimate by 1 ps
@@ -610,8 +611,9 @@ first shown by a test that failed, then fixed.
      - The engine's hold of the scheduler's intake was a few gates behind registers
        of the image port and the engine, timed only in the reduced block.
      - low
-     - The hold is a flop in the engine, fed by the failing response in its
-       handshake cycle, so it starts in the same cycle as before.
+     - The hold is a flop in the engine. Since the image port registers the
+       record response (row 68), it starts in the second cycle after the
+       failing handshake, one cycle before ``STATUS.HALTED``.
      - ``desc`` unit test (the hold in both cycles after the response);
        ``top_cpl_error_waiting``; ``sched`` unit test, phase ``hold``
    * - 58
@@ -619,13 +621,11 @@ first shown by a test that failed, then fixed.
        size the block is synthesized unit by unit, so these paths are never timed
        whole there.
      - medium
-     - Not fixed. The outputs are listed in the architecture (Timing between
-       units). Budgets at both ends were tried and not adopted, because most units
-       then missed their layout estimates and no split served the ring, the
-       scheduler and the engine together. Registering the ring's lookups and
-       discard ready is the proposed fix.
-     - ``make synth`` at 32 and 64 channels by eight depths (``rtl/cbf_ch32.f``,
-       ``rtl/cbf_ch64.f``)
+     - Budgets at both ends were tried and not adopted, because most units then
+       missed their layout estimates and no split served the ring, the scheduler
+       and the engine together. One end of every such path is now a register
+       (row 68).
+     - ``make boundaries``
    * - 59
      - No top-level test streams enough ensembles to fill the 64-slot ring, so a
        beamformer slower than 20 kHz PRF would drop nothing within the runs, and
@@ -674,6 +674,66 @@ first shown by a test that failed, then fixed.
      - low
      - Not fixed. Listed as a known issue until a cheaper proof is found.
      - not proved
+   * - 65
+     - The whole block at 64 channels missed the layout estimate by 28 ps, from a
+       read word register of the channel buffers into a kept flop RAM's address
+       pin. The RAM's own read multiplexer takes nearly the whole period from that
+       pin, which leaves about 110 ps for a flop and its inverter, and the whole
+       block builds a RAM with 2.3 times the pin load. The channel buffers alone
+       missed it too, by 11 ps (row 66).
+     - medium
+     - The flop RAM registers its read address itself, a cycle ahead of its read
+       enable, so its address pin reaches flops only. The read data, which meets
+       the same budget at a kept slice's pins, is registered inside each slice,
+       and the array's latency grows from 14 to 15 cycles.
+     - ``make synth RTL_FULL=rtl/cbf_ch64.f`` and ``rtl/cbf_ch32.f``;
+       ``make synth-unit UNIT=cbf_chbuf``; ``chbuf``, ``datapath`` and
+       ``interp_slice`` unit tests
+   * - 66
+     - The synthesis summary took the layout estimate from the tool's note, which
+       leaves out paths that end at a kept module's pins. Such paths were listed
+       in the estimate report at -11 ps in the channel buffers and at -21 ps in the
+       32-channel block while the summary gave +54 and +2 ps, and a missed
+       estimate never failed the run.
+     - medium
+     - The summary takes the worst of the note and the listed paths, and
+       ``make synth-unit`` and ``make synth`` fail on a miss in either figure.
+     - ``make synth-unit`` of every unit at full size (README)
+   * - 67
+     - The scheduler's fetch formed a segment's last row as
+       ``first_row + row_count - 1``, two chained adds in one stage.
+     - low
+     - The count less one is registered from the walk queue's head, so the setup
+       adds it to the first row in one add.
+     - ``sched`` unit test at both sizes (an assertion checks the staged value)
+   * - 68
+     - Unit-by-unit synthesis times a path between units whole only if its logic
+       lies in one unit, and 28 kinds of path held logic in two (for example the
+       ring's lookup and discard ready through the scheduler into the engine's
+       ticket handshake).
+     - medium
+     - One end of each is a register: the ring's grant, drop and discard ready,
+       the scheduler's ring requests and ticket ready, the band issue and both
+       delay generator readies, the image port's readies (skid entries), record
+       response and tag idle flags, the compound accumulator's valid, the engine's
+       outputs and capture's arming (architecture, Timing between units).
+     - ``make boundaries`` (fails on 28 kinds of path on the earlier RTL, none
+       now); every unit and top-level test
+   * - 69
+     - The whole block at 32 channels missed the layout estimate by 16 ps on the
+       low 24-bit half of a transmit accumulator, whose slope register feeds every
+       accumulator and which synthesis built as a ripple-carry chain.
+     - low
+     - The accumulators split at bit 19, so both halves' adds are 19 bits.
+     - ``make synth RTL_FULL=rtl/cbf_ch32.f``; ``delay_gen`` unit test at both
+       sizes
+   * - 70
+     - The scheduler test's core reset in mid-traffic fell, at seed 3 with the
+       registered handshakes, in a cycle with no burst, band or ensemble in
+       progress, and the test then failed instead of testing a busy reset.
+     - low
+     - The reset waits from the drawn cycle for the first busy one.
+     - ``sched`` unit test, phase ``reset``
 
 The reviewers also noted, without a change: the flop form of the single-port RAM
 keeps its read data across a write, where the macro's model does not, and no
@@ -681,8 +741,6 @@ instance uses it; the capture writer and the RF write port drive some registered
 outputs without an ``_r`` register of their own; the equal write-sample copies of
 the channel buffers stay apart only through the synthesis setting that keeps
 equal registers; a cycle in which the next band waits to be handed to the delay
-generator with no output credit free counts as ``PERF_STALL_DELAY``; the capture
-writer's entry-ready output reaches about 1,850 flop enables of capture at full
-size, a path timed only in a whole-block synthesis; and the intake's new hold
-input is a few gates behind registers of the image port and the engine, which no
-synthesis of the block has timed yet.
+generator with no output credit free counts as ``PERF_STALL_DELAY``; and the
+capture writer's entry ready, now a flop, still reaches about 1,850 flop enables of
+capture at full size.
