@@ -118,13 +118,14 @@ void Harness::wait_until(const char* what, uint64_t timeout, std::function<bool(
   if (timed_out_) throw TestAbort{std::string("waiting for ") + what};
 }
 
-uint32_t Harness::read(uint32_t addr, bool check) {
+uint32_t Harness::read(uint32_t addr, bool check, uint64_t* done_cycle) {
   uint32_t result = 0;
   bool done = false;
   ApbTransfer t;
   t.addr = addr;
-  t.done = [this, &result, &done, addr, check](uint32_t data, bool err, bool cut) {
+  t.done = [this, &result, &done, addr, check, done_cycle](uint32_t data, bool err, bool cut) {
     if (!cut) result = apb_done_read(addr, data, err, check);
+    if (done_cycle) *done_cycle = now_;
     done = true;
   };
   apb_.push(t);
@@ -1110,9 +1111,9 @@ void perturbed_coefficients(const Setup& s, Rng& rng, int spread, int16_t (&tabl
   }
 }
 
-Perf read_perf(Harness& h) {
+Perf read_perf(Harness& h, uint64_t* cycles_done) {
   using namespace cbf::reg;
-  return Perf{h.read(kPerfCycles, false), h.read(kPerfBusy, false), h.read(kPerfStarved, false),
+  return Perf{h.read(kPerfCycles, false, cycles_done), h.read(kPerfBusy, false), h.read(kPerfStarved, false),
               h.read(kPerfAngles, false), h.read(kPerfStallRows, false), h.read(kPerfStallOut, false),
               h.read(kPerfStallDelay, false), h.read(kPerfIdle, false)};
 }

@@ -75,7 +75,8 @@ class Harness : public AxiPort::Hooks {
   // Test body (runs on the fiber)
   void wait_cycles(uint64_t n);
   void wait_until(const char* what, uint64_t timeout, std::function<bool()> condition);
-  uint32_t read(uint32_t addr, bool check = true);
+  // done_cycle, when given, takes the cycle in which the read completed
+  uint32_t read(uint32_t addr, bool check = true, uint64_t* done_cycle = nullptr);
   void write(uint32_t addr, uint32_t data, uint32_t strobe = 0xF);
   void post_write(uint32_t addr, uint32_t data);
 
@@ -308,11 +309,11 @@ const std::string& test_name();
 // Interpolation and equalizer file named on the command line
 const std::string& coefficient_file();
 
-// Performance counters, read without checking against the model
+// Performance counters, read without checking against the model, PERF_CYCLES first
 struct Perf {
   uint32_t cycles, busy, starved, angles, stall_rows, stall_out, stall_delay, idle;
 };
-Perf read_perf(Harness& h);
+Perf read_perf(Harness& h, uint64_t* cycles_done = nullptr);
 
 // Checks of the arming and the records
 // STATUS.ARMED and ARMING as `bits`, and the epoch number. With check set, the STATUS

@@ -1,6 +1,7 @@
 // 7.0 GSPS streamed through 8-angle ensembles under random backpressure
 
 #include "../../top/harness.h"
+#include "../../top/stream_checks.h"
 
 namespace top { inline namespace top_gsps { void test_main(Harness& h); } }
 
@@ -30,6 +31,8 @@ void top::test_main(Harness& h) {
 
   h.stream_backpressure();
   h.configure(s);
+  top::StreamMonitor monitor(h, "top_gsps", 8, kLength);
+  monitor.enable();
   h.arm();
   for (int e = 0; e < kEnsembles; e++) {
     h.queue(eight_angle_params(h.image_address(e), kLength), false, 0x7000u + uint32_t(e));
@@ -37,13 +40,20 @@ void top::test_main(Harness& h) {
   Waveform wave;
   wave.amplitude = 2500;
   wave.noise = 600;
-  h.acquire(8 * kEnsembles, kLength, period, wave);
+  h.acquire(8 * kEnsembles, kLength, period, wave, false, monitor.on_start(8 * kEnsembles));
 
-  // Steady state runs from the first record to the last
-  h.wait_records(1);
-  top::Perf first = top::read_perf(h);
-  h.wait_records(kEnsembles);
-  top::Perf last = top::read_perf(h);
+  // Steady state runs from the first record to the last, and the backlog and the
+  // counters are checked at every record
+  top::Perf first{};
+  top::Perf last{};
+  for (int e = 0; e < kEnsembles; e++) {
+    h.wait_records(size_t(e + 1));
+    uint64_t cycles_done = 0;
+    top::Perf now = top::read_perf(h, &cycles_done);
+    monitor.at_record(size_t(e), now, cycles_done);
+    if (e == 0) first = now;
+    last = now;
+  }
 
   // Per ensemble: from its last capture response to its record's data beat, and from the
   // record before
@@ -105,6 +115,7 @@ void top::test_main(Harness& h) {
                     r.image_checked ? "checked" : "not checked");
     }
   }
+  monitor.finish(kEnsembles);
 }
 
 static const top::TestRegistration registration("top_gsps", top::test_main);

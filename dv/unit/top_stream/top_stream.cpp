@@ -1,9 +1,11 @@
 // Capture running at 20 kHz PRF through back-to-back 8-angle ensembles under random
 // backpressure: no acquisition dropped, images bit-exact, per ensemble the cycles per
-// angle and the array's busy fraction against the sustained-input figures, and the
-// ring's free slots after each record
+// angle and the array's busy fraction against the sustained-input figures, the ring's
+// free slots and the acquisitions waiting after each record, and the busy and enabled
+// cycles exactly
 
 #include "../../top/harness.h"
+#include "../../top/stream_checks.h"
 
 #include <verilated.h>
 
@@ -62,7 +64,8 @@ void top::test_main(Harness& h) {
   });
 
   h.configure(s);
-  top::Perf start = top::read_perf(h);
+  top::StreamMonitor monitor(h, "top_stream", 8, kLength);
+  monitor.enable();
   h.arm();
   h.wait_ring_still();
   top::Harness::AcqFree free = h.read_acq_free();
@@ -78,7 +81,7 @@ void top::test_main(Harness& h) {
   Waveform wave;
   wave.amplitude = 2500;
   wave.noise = 600;
-  h.acquire(8 * ensembles, kLength, kPeriod, wave);
+  h.acquire(8 * ensembles, kLength, kPeriod, wave, false, monitor.on_start(8 * ensembles));
 
   // Counters are read as each record arrives. At the full size the next ensemble is
   // still waiting for its last acquisition then, so the differences split by ensemble.
@@ -87,7 +90,9 @@ void top::test_main(Harness& h) {
   double worst_angle = 0, worst_busy = 1, busy_sum = 0, window_sum = 0;
   for (int e = 0; e < ensembles; e++) {
     h.wait_records(size_t(e + 1));
-    top::Perf now = top::read_perf(h);
+    uint64_t cycles_done = 0;
+    top::Perf now = top::read_perf(h, &cycles_done);
+    monitor.at_record(size_t(e), now, cycles_done);
     const RecordSeen& r = h.records()[size_t(e)];
     uint64_t ready = 0;
     for (uint32_t a = 0; a < 8; a++) {
@@ -190,9 +195,8 @@ void top::test_main(Harness& h) {
 
   // Busy and the five idle causes split the cycles. The reads are sequential, so the
   // first is taken before CTRL.ENABLE is set and the last after it is cleared again.
-  h.set_enable(false);
-  h.wait_cycles(4);
-  top::Perf end = top::read_perf(h);
+  top::Perf end = monitor.finish(ensembles);
+  const top::Perf& start = monitor.start();
   uint32_t split = (end.busy - start.busy) + (end.starved - start.starved) + (end.stall_rows - start.stall_rows) +
                    (end.stall_delay - start.stall_delay) + (end.stall_out - start.stall_out) + (end.idle - start.idle);
   h.log().info("whole run: PERF cycles %u busy %u starved %u waiting for rows %u for a delay table %u for output %u "
