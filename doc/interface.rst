@@ -1170,9 +1170,18 @@ Performance
 -----------
 
 The array forms 16 pixels per core cycle, so one angle of a 2,560-row image takes
-20,480 busy cycles. Bands are issued back to back across tile, angle and ensemble
-boundaries whenever the rows they need have landed. An angle change stalls only when
-the dependent ranges of the last band of one segment and the first band of the next
-add up to more than about 496 rows (above ``K`` = 4 at 20 degrees), for the excess
-rows plus the read latency. Alternating large and small angles in the descriptor
-shortens such stalls.
+20,480 busy cycles. In the reduced build it forms 4 pixels per core cycle, and the
+same angle takes 10,240 busy cycles. Every angle beamformed adds exactly its pixels
+divided by that rate to ``PERF_BUSY``, which is 8 ``R`` cycles for an image of ``R``
+rows (4 ``R`` in the reduced build), and no other cycle is counted there. Bands are
+issued back to back across tile, angle and ensemble boundaries whenever the rows they
+need have landed. An angle change stalls only when the dependent ranges of the last
+band of one segment and the first band of the next add up to more than about 496 rows
+(above ``K`` = 4 at 20 degrees), for the excess rows plus the read latency.
+Alternating large and small angles in the descriptor shortens such stalls.
+
+While acquisitions arrive no faster than the block beamforms them, the backlog stays
+level. Counted at each record's data beat, the acquisitions started but not yet taken
+by a record then exceed their count at the first record by at most one, which covers
+a record falling just before or just after a start. A backlog that keeps growing means
+that the block falls behind, and the ring will then overflow.
