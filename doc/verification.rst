@@ -326,7 +326,21 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
      - back-to-back 8-angle ensembles at 20 kHz PRF under backpressure with no
        acquisition dropped, the sustained figures and the use of every AXI channel.
        After each record ``ACQ_FREE`` is read once the ring is still: ``FREE`` counts
-       the acquisitions not yet beamformed, and ``FREE_MIN`` never reaches 0.
+       the acquisitions not yet beamformed, and ``FREE_MIN`` never reaches 0. The
+       acquisitions waiting at each record's data beat must not exceed those at the
+       first record by more than one. ``PERF_CYCLES`` must equal the enabled cycles
+       at every record and over the run, and ``PERF_BUSY`` must equal 8 ``R`` cycles
+       per angle (4 ``R`` in the reduced build) over the run, and at every record lie
+       between the angles recorded so far and those of later ensembles whose rows
+       have all been sent.
+   * - ``top_stream_long``
+     - both
+     - ten 8-angle ensembles streamed without a break, 80 acquisitions against the
+       ring's 64 slots, at 20 kHz PRF (every 3,500 frames in the reduced build).
+       No acquisition may be dropped, every image is compared, ``FREE_MIN`` never
+       reaches 0, and the backlog and counters are checked as in ``top_stream`` at
+       every record. At full size it runs for over an hour, in ``make test-full``
+       only.
    * - ``top_single``
      - both
      - single-angle ensembles back to back, each with its own descriptor, and the
@@ -337,7 +351,8 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
        8-angle ensembles under backpressure, no acquisition dropped, and over the
        three after the first the cycles per angle, the array busy fraction and the
        use of every AXI channel. The reduced build gets its acquisitions every 3,500
-       frames and checks no speed figure.
+       frames and checks no speed figure. The backlog at every record and the
+       counters are checked as in ``top_stream``.
    * - ``top_overload``
      - both
      - acquisitions back to back with every frame valid until the ring overflows,
