@@ -339,8 +339,7 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
        ring's 64 slots, at 20 kHz PRF (every 3,500 frames in the reduced build).
        No acquisition may be dropped, every image is compared, ``FREE_MIN`` never
        reaches 0, and the backlog and counters are checked as in ``top_stream`` at
-       every record. At full size it runs for over an hour, in ``make test-full``
-       only.
+       every record. At full size it runs only in ``make test-full``.
    * - ``top_single``
      - both
      - single-angle ensembles back to back, each with its own descriptor, and the
