@@ -631,18 +631,26 @@ first shown by a test that failed, then fixed.
        beamformer slower than 20 kHz PRF would drop nothing within the runs, and
        the check of no drop could not fail through throughput.
      - medium
-     - Not fixed yet. A stream longer than the ring, with the acquisitions held
-       after each record not growing, would cover it.
-     - not written yet
+     - ``top_stream_long`` streams ten 8-angle ensembles at 20 kHz PRF, 80
+       acquisitions past the ring, and ``top_stream``, ``top_gsps`` and it check at
+       every record that the acquisitions started but not yet taken by a record
+       exceed their count at the first record by at most one (specification,
+       Performance). The check fails within three ensembles for a block about 6%
+       slower than the acquisitions.
+     - ``top_stream_long`` at full size (``make test-full``); ``top_stream``,
+       ``top_gsps``
    * - 60
      - ``top_stream`` divides the block's own ``PERF_BUSY`` by a window measured at
        the ports and bounds it only from below, and ``top_gsps`` never compares
        ``PERF_CYCLES`` with the cycles the testbench counted, so an over-counting
        busy counter would pass both.
      - medium
-     - Not fixed yet. ``PERF_CYCLES`` is now checked exactly against the
-       testbench's cycles in ``top_counter_reads``.
-     - ``top_counter_reads`` for ``PERF_CYCLES``; the busy bound not written yet
+     - ``top_stream``, ``top_gsps`` and ``top_stream_long`` compare
+       ``PERF_CYCLES`` exactly with the cycles the testbench counted since its
+       enabling write, at every record and over the run, and ``PERF_BUSY`` exactly
+       with the angles beamformed times their busy cycles, which the specification
+       now states for both builds (Performance).
+     - ``top_stream``, ``top_gsps``, ``top_stream_long``; ``top_counter_reads``
    * - 61
      - ``.ci/run`` from a clean clone took 181 minutes of CPU time at release 1.0,
        more than a 2-core machine can give within CI's 120 minutes, and its serial
