@@ -680,8 +680,10 @@ first shown by a test that failed, then fixed.
        value), and its proof over the whole descriptor check costs about 70
        CPU-minutes.
      - low
-     - Not fixed. Listed as a known issue until a cheaper proof is found.
-     - not proved
+     - The proof joins each net's bits into one partition (122 partitions against
+       4,684) and takes about a minute and a half. The same proof of a
+       non-equivalent change of the line fails at the maximum's register.
+     - ``make mutants`` (M54 proved equivalent with eqy)
    * - 65
      - The whole block at 64 channels missed the layout estimate by 28 ps, from a
        read word register of the channel buffers into a kept flop RAM's address
@@ -742,6 +744,14 @@ first shown by a test that failed, then fixed.
      - low
      - The reset waits from the drawn cycle for the first busy one.
      - ``sched`` unit test, phase ``reset``
+   * - 71
+     - The drawn mutant M61 leaves capture's flag of a due end command set once an
+       arming has been sent. The flag is read again only after the next arming
+       request has set it afresh, so it is equivalent, and no test can kill it.
+     - low
+     - Not fixed. Its proof needs the flag's relation to the pending arming across
+       cycles, which an eqy partition cuts apart. Listed as a known issue.
+     - not proved
 
 The reviewers also noted, without a change: the flop form of the single-port RAM
 keeps its read data across a write, where the macro's model does not, and no
