@@ -2,13 +2,13 @@ Colonia-BF interface specification
 ==================================
 
 Colonia-BF takes 128 channels of 14-bit RF from a converter transport layer, stores
-every acquisition in a ring in DRAM, and beamforms it into a 128-column image of up
-to 4,096 rows, compounding up to 32 plane-wave steering angles per image. Software
-describes each image (an ensemble) with a descriptor in a ring in DRAM, and the block
-answers each descriptor with one completion record in a second ring. This document
-gives everything that can be seen at the ports and registers, in enough detail to
-build a reference model from it. The block's internals are described in the
-architecture document.
+every acquisition in a ring in DRAM, and beamforms it into an image of up to 4,096
+rows of 128 columns, or of 256 columns at half the element pitch, compounding up to
+32 plane-wave steering angles per image. Software describes each image (an ensemble)
+with a descriptor in a ring in DRAM, and the block answers each descriptor with one
+completion record in a second ring. This document gives everything that can be seen
+at the ports and registers, in enough detail to build a reference model from it. The
+block's internals are described in the architecture document.
 
 Sizes quoted here are those of the full build (``NUM_CHANNELS`` = 128,
 ``NUM_DEPTHS`` = 8). The reduced build (16 channels, 2 depths) differs only where
@@ -289,6 +289,15 @@ contract below, interpolated by the phase's 6-tap filter and weighted by the
 stretched window. The pixel is the sum over elements and over the angles not
 dropped, rounded, shifted and saturated to 16 bits.
 
+An ensemble can instead ask for a half-pitch grid (``PITCH`` = 1). Its rows have 256
+columns, and column ``j`` lies at ``j / 2`` element pitches, so even columns sit under
+elements and odd columns midway between two. The pixel of column ``j`` takes element
+``e`` when ``e - floor(j / 2)`` lies in -32 to 31 for even ``j``, and in -31 to 32 for
+odd ``j``, and the element is inside the row's aperture. A column between two
+elements always keeps those two, at row 0 too. Everything else is as at full pitch,
+with lateral distances counted in half pitches (see the numeric contract). A
+half-pitch angle takes twice the array time of a full-pitch angle of the same rows.
+
 RF reads fetch whole groups of four rows, so the last group of an acquisition can
 read up to three rows past ``L`` inside its slot; those rows are never used.
 
@@ -310,7 +319,8 @@ Memory layout
        channel, sign-extended from 14 bits.
    * - image
      - row ``i`` at ``IMAGE_BASE + i * 256`` (4 KiB aligned base), 128 little-endian
-       int16 pixels in column order
+       int16 pixels in column order; at half pitch row ``i`` at
+       ``IMAGE_BASE + i * 512``, 256 pixels
    * - descriptor ring
      - ``DESC_SIZE`` entries of 512 bytes from ``DESC_BASE`` (4 KiB aligned)
    * - completion ring
@@ -318,7 +328,7 @@ Memory layout
 
 In the reduced build a row of the acquisition ring is one beat with channels 0 to 15
 in its low 32 bytes and zero above, rows are 64 bytes apart, and an image row is 32
-bytes (16 pixels). Slots stay 1 MiB apart.
+bytes (16 pixels), or 64 bytes (32 pixels) at half pitch. Slots stay 1 MiB apart.
 
 Slots are used in ring order. Every start seen while armed moves the slot pointer on
 by one, whether its acquisition is captured or dropped, so the slot of a sequence
@@ -377,6 +387,10 @@ A descriptor is 512 bytes (eight beats) of little-endian 32-bit words.
      - [28:16]
      - ``ROW_COUNT``
      - multiple of 8, 8 to 4,096, ``FIRST_ROW + ROW_COUNT`` at most 4,096
+   * - 3
+     - [31:30]
+     - ``PITCH``
+     - 0 for columns under the elements, 1 for the half-pitch grid
    * - 4, 5
      - [31:0], [7:0]
      - ``IMAGE_BASE``
@@ -412,15 +426,16 @@ applies:
      - Outcome when it fails
    * - ``NUM_ANGLES`` in 1 to 32
      - engine halts, ``IRQ_STATUS.HALT``, ``STATUS.HALT_CAUSE`` = 1
-   * - ``ROW_COUNT``, ``FIRST_ROW``, ``IMAGE_BASE`` alignment, ``K`` and ``FNUM``
-       nonzero, ``T0`` sign bits, each used angle with ``cos`` in 0.5 to 1 and
+   * - ``ROW_COUNT``, ``FIRST_ROW``, ``PITCH`` 0 or 1, ``IMAGE_BASE`` alignment,
+       ``K`` and ``FNUM`` nonzero, ``T0`` sign bits, each used angle with ``cos`` in 0.5 to 1 and
        ``|sin|`` <= 0.5, and the band span below
      - record with status ``INVALID``; its ``NUM_ANGLES`` acquisitions are taken
        and freed
 
-Band span. For angle ``a`` let ``TXS_a = 7 C + 127 |S|`` in Q.23 (with ``C`` and
-``S`` as in the numeric contract; ``NUM_DEPTHS - 1`` and ``NUM_CHANNELS - 1`` in
-the reduced build) and ``TX_ROWS = ceil(max_a TXS_a / 2^23)``. The descriptor is
+Band span. For angle ``a`` let ``TXS_a = 7 C + (G - 1) |S|`` in Q.23, with ``C``
+and ``S`` of the ensemble's pitch as in the numeric contract and ``G`` its number of
+grid columns (128 or 256; 16 or 32 with ``NUM_DEPTHS - 1`` in place of 7 in the
+reduced build) and ``TX_ROWS = ceil(max_a TXS_a / 2^23)``. The descriptor is
 accepted when ``TX_ROWS + 16 <= 512`` and
 ``K <= (496 - TX_ROWS) * FNUM * 32`` (codes as integers). This bounds every band's
 span, from its lowest needed row to the end of the 4-row group holding its highest,
@@ -533,13 +548,14 @@ register is ignored without error. Reserved bits read 0.
    * - 0x000
      - ``ID``
      - RO
-     - 0xCBF0_0310
+     - 0xCBF0_0311
      - [31:16] block, [15:8] coefficient map, [7:0] release
    * - 0x004
      - ``PARAM``
      - RO
      - build
-     - [7:0] ``NUM_CHANNELS``, [15:8] ``NUM_DEPTHS``, [23:16] slots, [31:24] angles
+     - [7:0] ``NUM_CHANNELS``, [15:8] ``NUM_DEPTHS``, [23:16] slots, [30:24] angles,
+       [31] half-pitch grids supported
    * - 0x008
      - ``CTRL``
      - RW
@@ -777,8 +793,8 @@ The reserved coefficient words read 0, ignore writes and give no ``PSLVERR``, so
 table written for another coefficient map loads without any error and gives wrong
 images. ``ID`` [31:16] is 0xCBF0 and names the block. ``ID`` [15:8] is the
 coefficient map (3 for six taps and 64 phases), and software must check it before it
-writes ``INTERP_COEF``. ``ID`` [7:0] is the release in two BCD digits (0x10 for
-release 1.0).
+writes ``INTERP_COEF``. ``ID`` [7:0] is the release in two BCD digits (0x11 for
+release 1.1, which adds the half-pitch grid).
 
 Cycle accounting
 ~~~~~~~~~~~~~~~~
@@ -863,7 +879,9 @@ Every width, rounding and saturation point of the datapath is fixed here, so a
 reference model can be bit-exact. Shifts ``>>>`` are arithmetic (floor), ``>>`` on
 non-negative values. Delays are in samples; one sample is one row.
 
-Per ensemble, from the descriptor codes (``k`` = ``K``, ``F`` = ``FNUM``):
+Lateral distances are counted in half element pitches at either pitch, so one
+set of tables serves both grids. Per ensemble, from the descriptor codes (``k`` =
+``K``, ``F`` = ``FNUM``):
 
 .. list-table::
    :header-rows: 1
@@ -874,17 +892,20 @@ Per ensemble, from the descriptor codes (``k`` = ``K``, ``F`` = ``FNUM``):
    * - ``FK``
      - ``4 * F * k``
      - unsigned Q10.16
-   * - ``THR[m]``, m = 0..32
-     - ``min(ceil(m * FK / 2^16), 4096)``
+   * - ``THR[D]``, D = 1..64
+     - ``min(ceil(D * FK / 2^17), 4096)``
      - integer row
-   * - ``DSQ[m]``, m = 0..32
-     - ``((m * k)^2 + 2^7) >> 8``
+   * - ``DSQ[D]``, D = 0..64
+     - ``((D * k)^2 + 2^9) >> 10``
      - unsigned Q.16
-   * - ``RECIP[m]``, m = 0..32
-     - ``floor(2^21 / (2m + 1))``, a constant table
+   * - ``RECIP[V]``, V = 0..64
+     - ``floor(2^21 / (V + 1))`` for even ``V``, ``ceil(2^21 / (V + 1))`` for odd
+       ``V``, a constant table
      - unsigned Q.16
 
-Per angle, from the sine and cosine codes:
+Per angle, from the sine and cosine codes. ``S`` is the transmit step from one grid
+column to the next, so at half pitch it is half the step between elements and is
+rounded as such:
 
 .. list-table::
    :header-rows: 1
@@ -896,14 +917,21 @@ Per angle, from the sine and cosine codes:
      - the cosine code, read as ``cos / 2``
      - Q.23
    * - ``S``
-     - ``(k * sin + 2^10) >>> 11``
+     - ``(k * sin + 2^10) >>> 11`` at full pitch, ``(k * sin + 2^11) >>> 12`` at
+       half pitch
      - signed Q.23
    * - ``c_ref``
      - 0 when the sine code is non-negative, else 127
-     - column
+     - element
+   * - ``j_ref``
+     - ``c_ref`` at full pitch, ``2 c_ref`` at half pitch
+     - grid column
 
-Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
-``d = e - c`` in -32 to 31:
+Per pixel (grid column ``j``, absolute row ``r``) and element ``e``, the offset in
+half pitches is ``D = 2 e - 2 j`` at full pitch and ``D = 2 e - j`` at half pitch.
+The pixel's elements are those with ``D`` in -64 to 62 at full pitch (``e - j`` in
+-32 to 31) and for even columns at half pitch, and with ``D`` in -63 to 63 for odd
+columns at half pitch (``D`` is odd exactly when ``j`` is).
 
 .. list-table::
    :header-rows: 1
@@ -912,13 +940,13 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
      - Definition
      - Format
    * - transmit
-     - ``tx = r * C + (c - c_ref) * S``, exact
+     - ``tx = r * C + (j - j_ref) * S``, exact
      - signed 36 bits, Q.23
    * - transmit, rounded
      - ``tx8 = (tx + 2^14) >>> 15``
      - Q.8
    * - receive operand
-     - ``X = (r^2 << 14) + DSQ[|d|]``
+     - ``X = (r^2 << 14) + DSQ[|D|]``
      - unsigned Q.16, 40 bits
    * - receive
      - ``rx8 = (isqrt(4 X) + 1) >> 1``, the square root rounded half up
@@ -933,14 +961,18 @@ Per pixel (column ``c``, absolute row ``r``) and element ``e`` with offset
      - ``h[phase][j] = H[phase][j]`` for ``phase`` up to 32, else
        ``H[64 - phase][5 - j]``
      - signed Q1.10
+   * - aperture count
+     - ``W`` = number of ``D`` in 1..64 with ``THR[D] <= r``
+     - 0 to 64
    * - half-width
-     - ``M = `` number of ``m`` in 1..32 with ``THR[m] <= r``
-     - 0 to 32
+     - ``V = 2 floor(W / 2)`` at full pitch, ``V = max(W, 1)`` at half pitch
+     - half pitches
    * - window index
-     - ``idx = ((2 (d + M) + 1) * RECIP[M]) >> 16``
+     - ``idx = ((D + V + 1) * RECIP[V]) >> 16``, except ``idx = 32`` at half pitch
+       when ``V`` = 1
      - 0 to 63
    * - weight
-     - ``w = window[idx]`` when ``|d| <= M``, else 0
+     - ``w = window[idx]`` when ``|D| <= V``, else 0
      - unsigned 10 bits
    * - taps
      - ``s_j`` = sample of row ``n - 2 + j`` (j = 0..5), or 0 when that row is
@@ -972,16 +1004,27 @@ A fractional-delay filter designed for a symmetric pulse has that symmetry, so
 nothing is lost. The taps of phase 0 (``j`` = 2 is row ``n``) and of phase 32 are
 used as written.
 
-In the reduced build the aperture is ``NUM_CHANNELS / 2`` = 8 elements: offsets run
-from -4 to 3, ``THR``, ``DSQ`` and the half-width count use ``m`` = 1 to 4, ``c_ref``
-is 15 for a negative sine, and every other step is unchanged (the window still has
-64 entries and ``RECIP`` is the same table).
+In the reduced build the aperture is ``NUM_CHANNELS / 2`` = 8 elements: ``D`` runs
+from -8 to 6 at full pitch and for even half-pitch columns, and from -7 to 7 for odd
+ones, ``THR``, ``DSQ`` and the
+aperture count use ``D`` = 1 to 8, ``c_ref`` is 15 for a negative sine, and every
+other step is unchanged (the window still has 64 entries and ``RECIP`` is the same
+table).
+
+At full pitch these definitions give exactly the images of release 1.0, whose
+contract counted offsets in whole pitches: ``D`` and ``V`` are even there, and
+``THR[2m]``, ``DSQ[2m]`` and ``RECIP[2m]`` are that release's entries for ``m``. At
+half pitch the odd entries of ``RECIP`` are rounded up because ``(D + V + 1) / (V + 1)``
+is then often a whole number of 32nds, which a truncated reciprocal would put one
+index low. With ``V`` = 1 the two elements either side of the column take the
+window's centre, as the single element of a row-0 column does at full pitch.
 
 ``L`` is the length recorded with the angle's acquisition. The checks on the
 descriptor keep every intermediate inside its format: ``tx`` stays below 3,064
 samples, ``|T0|`` below 4,096, and the column and compound sums cannot overflow
-(64 contributions of at most 2^18, 32 angles). Row 0 has ``M`` = 0, so only the
-element under the column contributes (a one-element aperture). A delay before time
+(64 contributions of at most 2^18, 32 angles). Row 0 has ``W`` = 0, so only the
+element under a full-pitch column contributes (a one-element aperture), and the
+two elements either side of a half-pitch column between elements. A delay before time
 zero or past the acquisition reads zero taps and contributes nothing: that is a
 delay with ``n + 3 < 0`` or ``n - 2 >= L``. Nearer the edges, the taps inside the
 acquisition still count. Masked
@@ -1096,9 +1139,10 @@ Errors and aborts
    * - invalid descriptor
      - see Descriptor
 
-An aborted ensemble issues no further reads or bands. Its outstanding read and
-write responses are awaited and discarded, its bands in flight produce no image
-writes, its slots are freed and its record carries the cause. Other ensembles,
+An aborted ensemble issues no further reads or bands. A half-pitch band counts as
+one band of two halves, so the second half of a band whose first half was issued
+still runs through the array. Its outstanding read and write responses are awaited
+and discarded, its bands in flight produce no image writes, its slots are freed and its record carries the cause. Other ensembles,
 including the one being prefetched or drained beside it, are untouched. Records stay
 in ensemble order, so an aborted ensemble that was prefetched behind an older one
 ends after that one. When every response arrives within 1 µs, the aborted
@@ -1179,6 +1223,15 @@ need have landed. An angle change stalls only when the dependent ranges of the l
 band of one segment and the first band of the next add up to more than about 496 rows
 (above ``K`` = 4 at 20 degrees), for the excess rows plus the read latency.
 Alternating large and small angles in the descriptor shortens such stalls.
+
+A half-pitch grid keeps the array's 16 pixels per cycle, so its angle of ``R`` rows
+takes 16 ``R`` busy cycles (8 ``R`` in the reduced build), 40,960 for 2,560 rows.
+With 2,560-sample acquisitions at 20 kHz PRF (one every 24,000 core cycles) the block
+therefore keeps pace with half-pitch grids of up to 1,280 rows. A deeper half-pitch
+grid at that rate falls behind, and the ring then drops whole acquisitions as in any
+overload. A 2,560-row half-pitch grid keeps pace with one 2,560-sample acquisition
+every 44,940 cycles. Full- and half-pitch ensembles can follow each other in any
+order with no more stall at the boundary than between two full-pitch ensembles.
 
 While acquisitions arrive no faster than the block beamforms them, the backlog stays
 level. Counted at each record's data beat, the acquisitions started but not yet taken

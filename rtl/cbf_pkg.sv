@@ -30,6 +30,10 @@ package cbf_pkg;
   localparam int DEPTH_W = (NUM_DEPTHS > 1) ? $clog2(NUM_DEPTHS) : 1;
   localparam int OFFSET_W = $clog2(APERTURE) + 1;  // signed offset d
   localparam int HALF_W = $clog2(HALF_APERTURE + 1);  // aperture half-width m
+  // Half-pitch grids: lateral distances counted in half pitches in either pitch
+  localparam int GRID_COLUMNS = 2 * NUM_CHANNELS;  // columns of a half-pitch grid
+  localparam int HOFFSET_W = OFFSET_W + 1;  // signed offset D = 2 d
+  localparam int HWIDTH_W = $clog2(APERTURE + 1);  // half-width W in half pitches
 
   // Fixed sizes
   localparam int BUF_DEPTH = 512;
@@ -42,6 +46,8 @@ package cbf_pkg;
   localparam int TILE_ROWS = 512;
   localparam int TILE_BANDS = TILE_ROWS / BAND_ROWS;
   localparam int TILE_BAND_W = $clog2(TILE_BANDS);
+  localparam int HALF_TILE_ROWS = TILE_ROWS / 2;  // a half-pitch tile keeps the pixel count
+  localparam int HALF_TILE_BANDS = HALF_TILE_ROWS / BAND_ROWS;
   localparam int MAX_ANGLES = 32;
   localparam int ANGLE_W = $clog2(MAX_ANGLES);
   localparam int NUM_SLOTS = 64;
@@ -123,7 +129,7 @@ package cbf_pkg;
   localparam int BEAT_CHANNELS = (NUM_CHANNELS < CHANNELS_PER_BEAT) ? NUM_CHANNELS : CHANNELS_PER_BEAT;
   localparam int RF_ROW_BYTES = ROW_BEATS * (AXI_DATA_W / 8);  // 256, or 64 at 16 channels
   localparam int SLOT_BYTES = 1 << 20;
-  localparam int IMG_ROW_BYTES = NUM_CHANNELS * 2;
+  localparam int IMG_ROW_BYTES = NUM_CHANNELS * 2;  // full pitch, twice this at half pitch
   localparam int DESC_BEATS = 8;
   localparam int RECORD_BYTES = AXI_DATA_W / 8;
 
@@ -155,6 +161,16 @@ package cbf_pkg;
   // Counters wider than STAGE_ADD_W are split here, with the carry registered
   localparam int COUNTER_LOW_W = 16;
 
+  // Saturated pixels of one image, up to 4,096 rows of GRID_COLUMNS
+  localparam int SAT_COUNT_W = ROW_W + $clog2(GRID_COLUMNS) + 1;
+  // Release in the ID register
+  localparam logic [7:0] BLOCK_RELEASE = 8'h11;
+  // Grid pitch of an ensemble (descriptor codes 2 and 3 are invalid)
+  typedef enum logic {
+    PITCH_FULL = 1'b0,  // columns under the elements
+    PITCH_HALF = 1'b1   // columns at every half element pitch
+  } pitch_e;
+  localparam int PITCH_CODE_W = 2;
   // Compound role of a (tile, angle) pass
   typedef enum logic [1:0] {
     ROLE_FIRST  = 2'd0,  // write the tree sum
@@ -249,6 +265,7 @@ package cbf_pkg;
     row_t first_row;
     len_t row_count;
     shift_t out_shift;
+    pitch_e pitch;
     addr_t image_base;
     apod_t [WINDOW_TAPS-1:0] window;
     logic coef_set;  // epoch coefficient set of the ensemble
@@ -260,9 +277,14 @@ package cbf_pkg;
     tag_t tag;
     logic [ANGLE_W-1:0] angle;
     role_e role;
+    pitch_e pitch;
+    logic odd;  // half-band h of a half-pitch band, 0 at full pitch
     row_t row;  // absolute row of depth 0
     row_t img_row;  // image row of depth 0
     tile_band_t tile_band;  // band index inside its tile
+    row_t need_low;  // rows the band's pass fetched, for the tap checks
+    row_t need_high;
+    logic need_empty;
     len_t length;  // acquisition length L
     pos_t pos_off;  // buffer position = (row + pos_off) mod BUF_DEPTH
     logic last;  // last band of its ensemble
