@@ -4,9 +4,10 @@
 // arrive, with the field and angle checks done per beat. After the last beat the
 // used angles pass one per cycle through the band-span pipeline (the k * sin
 // product, rounded magnitude, the two spans, the rows of their sum and the maximum),
-// and the bound on K follows from TX_ROWS in two more stages. Every add wider than
-// STAGE_ADD_W is split over two stages. The verdict is one pulse; the staged fields
-// hold until the next descriptor's first beat.
+// and the bound on K follows from TX_ROWS in two more stages. The pitch picks the
+// slope's rounding and the number of grid columns. Every add wider than STAGE_ADD_W
+// is split over two stages. The verdict is one pulse; the staged fields hold until
+// the next descriptor's first beat.
 module cbf_desc_check
   import cbf_pkg::*;
   import cbf_desc_pkg::*;
@@ -37,9 +38,11 @@ module cbf_desc_check
   localparam int SPAN_LIMIT = BUF_DEPTH - SPAN_MARGIN;
   localparam int K_BOUND_SHIFT = 5;
   localparam int ROUND_SHIFT = 11;
+  localparam int HALF_ROUND_SHIFT = ROUND_SHIFT + 1;
   localparam int SPAN_PROD_W = SCALE_W + 1 + TRIG_W;
   localparam int SROUND_W = SPAN_PROD_W - ROUND_SHIFT;
-  localparam int SPART_W = SROUND_W + CHANNEL_W;
+  localparam int GRID_W = $clog2(GRID_COLUMNS);
+  localparam int SPART_W = SROUND_W + GRID_W;
   localparam int CPART_W = TRIG_W + DEPTH_W + 1;
   localparam int TXS_W = SPART_W + 1;
   localparam int ROWS_W = TXS_W - TX_FRAC;
@@ -70,6 +73,7 @@ module cbf_desc_check
   localparam int FNUM_LSB = 16;
   localparam int SHIFT_LSB = 24;
   localparam int ROW_COUNT_LSB = 16;
+  localparam int PITCH_LSB = 30;
   localparam int BASE_ALIGN_W = 12;
   localparam int ROW_ALIGN_W = 3;
 
@@ -91,22 +95,25 @@ module cbf_desc_check
   assign words = beat_words_t'(i_beat_data);
 
   // Beat parse
-  logic      [DESC_BEAT_W-1:0] beat_r;
-  logic                        error_r;
-  cfg_bank_t                   desc_r;
-  logic                        irq_r;
-  word_t                       user_r;
-  logic                        rows_ok_r;
-  logic                        base_ok_r;
-  logic                        scale_ok_r;
-  logic                        t0_ok_r;
-  logic      [ MAX_ANGLES-1:0] trig_ok_r;
+  logic      [ DESC_BEAT_W-1:0] beat_r;
+  logic                         error_r;
+  cfg_bank_t                    desc_r;
+  logic                         irq_r;
+  word_t                        user_r;
+  logic                         rows_ok_r;
+  logic                         base_ok_r;
+  logic                         scale_ok_r;
+  logic                         t0_ok_r;
+  logic                         pitch_ok_r;
+  logic      [  MAX_ANGLES-1:0] trig_ok_r;
 
-  logic      [      ROW_W+1:0] row_end;
-  len_t                        row_count_in;
-  logic      [  WORD_W-T0_W:0] t0_top;
+  logic      [       ROW_W+1:0] row_end;
+  len_t                         row_count_in;
+  logic      [   WORD_W-T0_W:0] t0_top;
+  logic      [PITCH_CODE_W-1:0] pitch_code;
 
   assign row_count_in = words[W_ROWS][ROW_COUNT_LSB+:LEN_W];
+  assign pitch_code = words[W_ROWS][PITCH_LSB+:PITCH_CODE_W];
   assign row_end = (ROW_W + 2)'(words[W_ROWS][ROW_W-1:0]) + (ROW_W + 2)'(row_count_in);
   assign t0_top = words[W_T0][WORD_W-1:T0_W-1];
 
@@ -130,6 +137,7 @@ module cbf_desc_check
       desc_r.t0 <= words[W_T0][T0_W-1:0];
       desc_r.first_row <= words[W_ROWS][ROW_W-1:0];
       desc_r.row_count <= row_count_in;
+      desc_r.pitch <= pitch_e'(pitch_code[0]);
       desc_r.image_base <= {words[W_BASE_HIGH][AXI_ADDR_W-WORD_W-1:0], words[W_BASE_LOW]};
       desc_r.coef_set <= 1'b0;
       irq_r <= words[W_FLAGS][0];
@@ -141,6 +149,7 @@ module cbf_desc_check
       base_ok_r <= words[W_BASE_LOW][BASE_ALIGN_W-1:0] == '0;
       scale_ok_r <= words[W_SCALE][SCALE_W-1:0] != '0 && words[W_SCALE][FNUM_LSB+:FNUM_W] != '0;
       t0_ok_r <= t0_top == '0 || t0_top == '1;
+      pitch_ok_r <= pitch_code inside {PITCH_CODE_W'(PITCH_FULL), PITCH_CODE_W'(PITCH_HALF)};
     end
   end
 
@@ -253,9 +262,12 @@ module cbf_desc_check
     cpart_r <= CPART_W'(sel_cos_r) * CPART_W'(NUM_DEPTHS - 1);
   end
 
-  // Stage 3: |S| with S = (k sin + 2^10) >>> 11, low half. With A = k sin >>> 11 and
-  // the round bit R, a negative S gives |S| = ~A + !R, so one increment serves both
-  // signs. A is -1 and R is 1 only for S = 0.
+  // Stage 3: |S| with S = (k sin + 2^10) >>> 11, or (k sin + 2^11) >>> 12 at half
+  // pitch, low half. With A = k sin shifted and the round bit R, a negative S gives
+  // |S| = ~A + !R, so one increment serves both signs. A is -1 and R is 1 only for
+  // S = 0. The pitch selects the shift here rather than widening the product, which
+  // would not meet timing.
+  logic                              half_pitch;
   logic signed [       SROUND_W-1:0] slope_floor;
   logic                              slope_round;
   logic                              slope_neg;
@@ -265,10 +277,12 @@ module cbf_desc_check
   logic signed [CPART_W-TX_FRAC-1:0] cpart_hi_3_r;
   logic        [          TX_FRAC:0] cpart_lo_3_r;
 
-  assign slope_floor = SROUND_W'(prod_r >>> ROUND_SHIFT);
-  assign slope_round = prod_r[ROUND_SHIFT-1];
-  assign slope_neg   = slope_floor[SROUND_W-1] && !(slope_floor == '1 && slope_round);
-  assign slope_flip  = slope_floor ^ {SROUND_W{slope_neg}};
+  assign half_pitch = desc_r.pitch == PITCH_HALF;
+  assign slope_floor = half_pitch ? SROUND_W'(prod_r >>> HALF_ROUND_SHIFT)
+                                  : SROUND_W'(prod_r >>> ROUND_SHIFT);
+  assign slope_round = half_pitch ? prod_r[HALF_ROUND_SHIFT-1] : prod_r[ROUND_SHIFT-1];
+  assign slope_neg = slope_floor[SROUND_W-1] && !(slope_floor == '1 && slope_round);
+  assign slope_flip = slope_floor ^ {SROUND_W{slope_neg}};
 
   always_ff @(posedge i_clk) begin
     abs_lo_r <= (SLOPE_LO_W + 1)'(slope_flip[SLOPE_LO_W-1:0])
@@ -290,12 +304,16 @@ module cbf_desc_check
     };
   end
 
-  // Stage 5: column span of the slope
+  // Stage 5: column span of the slope, over G - 1 grid columns
   logic [SPART_W-1:0] spart_r;
   logic signed [CPART_W:0] cpart_5_r;
 
   always_ff @(posedge i_clk) begin
-    spart_r   <= SPART_W'(slope_abs_r) * SPART_W'(NUM_CHANNELS - 1);
+    if (half_pitch) begin
+      spart_r <= SPART_W'(slope_abs_r) * SPART_W'(GRID_COLUMNS - 1);
+    end else begin
+      spart_r <= SPART_W'(slope_abs_r) * SPART_W'(NUM_CHANNELS - 1);
+    end
     cpart_5_r <= cpart_4_r;
   end
 
@@ -382,7 +400,8 @@ module cbf_desc_check
       o_count_ok   <= count_ok;
     end
     if (finish_r[FINISH_STAGES-2]) begin
-      o_accept <= span_ok && trig_ok_all_r && rows_ok_r && base_ok_r && scale_ok_r && t0_ok_r;
+      o_accept <= span_ok && trig_ok_all_r && rows_ok_r && base_ok_r && scale_ok_r && t0_ok_r
+          && pitch_ok_r;
     end
   end
 

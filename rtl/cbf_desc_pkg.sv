@@ -22,9 +22,8 @@ package cbf_desc_pkg;
   localparam logic [HALT_CAUSE_W-1:0] HALT_BAD_COUNT = 3'd1;
   localparam logic [HALT_CAUSE_W-1:0] HALT_BUS_ERROR = 3'd2;
 
-  // Saturated pixels: per beat from the output stage, per ensemble at most one image
+  // Saturated pixels in one output beat
   localparam int SAT_W = $clog2(2 * NUM_DEPTHS + 1);
-  localparam int SAT_SUM_W = $clog2(MAX_SAMPLES * NUM_CHANNELS + 1);
   localparam int CYCLE_W = 32;
   localparam int WORD_W = 32;
 

@@ -71,7 +71,7 @@ module cbf_desc_record
   localparam int WORD_USER = 6;
 
   typedef logic [CYCLE_W-1:0] cycle_t;
-  typedef logic [SAT_SUM_W-1:0] sat_sum_t;
+  typedef logic [SAT_COUNT_W-1:0] sat_sum_t;
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [ACTIVE_COUNT_W-1:0] active_count_t;
 
@@ -179,7 +179,12 @@ module cbf_desc_record
     );
   end
 
-  // Saturated pixels by tag
+  // Saturated pixels by tag, up to a whole 4,096-row half-pitch image. The sum is
+  // added in one stage, so it must not be wider than STAGE_ADD_W.
+  if (SAT_COUNT_W > STAGE_ADD_W) begin : g_sat_width_check
+    $error("saturated pixel count of %0d bits needs a split add", SAT_COUNT_W);
+  end
+
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < MAX_ACTIVE; s++) begin
       if (i_open_valid && open_slot == active_t'(s)) begin

@@ -120,11 +120,14 @@ module cbf_regs
   localparam int BASE_HIGH_W = AXI_ADDR_W - APB_DATA_W;
 
   // Reset and constant values
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'hCBF0_0310;
+  localparam logic [15:0] ID_BLOCK = 16'hCBF0;
+  localparam logic [7:0] ID_COEF_MAP = 8'h03;  // six taps, 64 phases
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = {ID_BLOCK, ID_COEF_MAP, BLOCK_RELEASE};
   localparam logic [LEN_W-1:0] ACQ_LENGTH_RESET = LEN_W'(2560);
   localparam coef_t EQ_CENTER_RESET = coef_t'(1 << COEF_FRAC);
+  localparam logic PARAM_HALF_PITCH = 1'b1;
   localparam logic [APB_DATA_W-1:0] PARAM_VALUE = {
-    8'(MAX_ANGLES), 8'(NUM_SLOTS), 8'(NUM_DEPTHS), 8'(NUM_CHANNELS)
+    PARAM_HALF_PITCH, 7'(MAX_ANGLES), 8'(NUM_SLOTS), 8'(NUM_DEPTHS), 8'(NUM_CHANNELS)
   };
 
   // ACQ_FREE fields

@@ -160,21 +160,42 @@ constexpr uint64_t kOrphanBase = 0x9000000000ull;
 
 // Bit positions of cfg_bank_t fields, low bit first
 struct CfgLayout {
-  int coef_set, window, image_base, out_shift, row_count, first_row, t0, fnum, k, angle, num_angles, total;
+  int coef_set, window, image_base, pitch, out_shift, row_count, first_row, t0, fnum, k, angle, num_angles, total;
 };
 
 constexpr CfgLayout kCfg = {0,
                             1,
                             1 + 640,
                             1 + 640 + 40,
-                            1 + 640 + 44,
-                            1 + 640 + 57,
-                            1 + 640 + 69,
-                            1 + 640 + 90,
-                            1 + 640 + 98,
-                            1 + 640 + 114,
-                            1 + 640 + 114 + 1536,
-                            1 + 640 + 114 + 1536 + 6};
+                            1 + 640 + 41,
+                            1 + 640 + 45,
+                            1 + 640 + 58,
+                            1 + 640 + 70,
+                            1 + 640 + 91,
+                            1 + 640 + 99,
+                            1 + 640 + 115,
+                            1 + 640 + 115 + 1536,
+                            1 + 640 + 115 + 1536 + 6};
+
+// Band span of the Descriptor section of the specification, computed here apart from
+// the model: TXS = (NUM_DEPTHS - 1) C + (G - 1) |S| with S rounded for the pitch
+int64_t spec_tx_rows(const cbf::EnsembleParams& p, int nc, int nd) {
+  int columns = p.pitch == 1 ? 2 * nc : nc;
+  int shift = p.pitch == 1 ? 12 : 11;
+  int64_t worst = 0;
+  for (int a = 0; a < p.num_angles && a < 32; a++) {
+    int64_t prod = int64_t(p.k & 0xFFFF) * int64_t(p.sin_code[a]);
+    int64_t slope = (prod + (int64_t(1) << (shift - 1))) >> shift;
+    int64_t txs = int64_t(nd - 1) * int64_t(p.cos_code[a]) + int64_t(columns - 1) * std::llabs(slope);
+    worst = std::max(worst, txs);
+  }
+  return (worst + (int64_t(1) << 23) - 1) >> 23;
+}
+
+bool spec_span_ok(const cbf::EnsembleParams& p, int nc, int nd) {
+  int64_t rows = spec_tx_rows(p, nc, nd);
+  return rows + 16 <= 512 && int64_t(p.k & 0xFFFF) <= (496 - rows) * int64_t(p.fnum & 0xFF) * 32;
+}
 
 // Up to 64 bits at any position of a bit vector
 uint64_t get_bits(const svBitVecVal* v, int lsb, int width) {
@@ -229,6 +250,7 @@ enum Mode {
   kSpanRows,
   kUnusedBad,
   kSpanRound,
+  kBadPitch,
   kCountZero,
   kCountHigh,
   kNumModes
@@ -237,13 +259,17 @@ enum Mode {
 const char* const kModeNames[kNumModes] = {
     "valid",      "rows",          "first row",      "alignment", "K zero", "FNUM zero",
     "T0 sign",    "cos low",       "cos high",       "sin",       "span at bound",
-    "span over",  "span rows",     "unused angles",  "span rounding", "count 0", "count 33"};
+    "span over",  "span rows",     "unused angles",  "span rounding", "pitch code", "count 0", "count 33"};
 
 struct DescSpec {
   Mode mode = kValid;
   int num = 1;
   int rows = 8;
   bool irq = false;
+  int pitch = 0;         // PITCH code; kBadPitch picks 2 or 3 unless given one
+  int sign = 0;          // sign of the span modes' steepest sine, 0 for either
+  bool saturate = false;  // the datapath stand-in reports every pixel saturated
+  int first_row = -1;    // random when negative
 };
 
 struct Committed {
@@ -253,6 +279,11 @@ struct Committed {
   cbf::Descriptor parsed;
   bool halts;
   int64_t number;
+  // Verdict from the bench's own reading of the specification, -1 where the bench
+  // leaves it to the model
+  int expect_valid = -1;
+  Mode mode = kValid;
+  bool saturate = false;
 };
 
 // An ensemble from its ticket to its record
@@ -268,6 +299,8 @@ struct Ens {
   int status = 0;
   uint32_t dropped = 0;
   uint32_t sat_total = 0;
+  bool saturate = false;
+  int columns = 0;
   int64_t first_error_edge = -1;
   bool aborted = false;
   bool abort_seen = false;
@@ -361,6 +394,7 @@ class Bench {
   void phase_image_error();
   void phase_record_error();
   void phase_sweep();
+  void phase_half_pitch();
   void phase_reset();
   void phase_ring_full();
   void stream(int count);
@@ -493,6 +527,8 @@ class Bench {
   std::set<uint64_t> img_error_addrs_;
   int mode_count_[kNumModes]{};
   int mode_invalid_[kNumModes]{};
+  int half_count_ = 0, half_invalid_ = 0;
+  uint64_t saturated_records_ = 0;
 
   // Scheduler and datapath stand-ins
   std::map<uint32_t, Ens> ens_;
@@ -900,7 +936,8 @@ Committed Bench::make_desc(const DescSpec& spec) {
   p.out_shift = range(0, 15);
   p.t0 = range(-400000, 400000);
   p.row_count = spec.rows;
-  p.first_row = range(0, 4096 - spec.rows);
+  p.first_row = spec.first_row >= 0 ? spec.first_row : range(0, 4096 - spec.rows);
+  p.pitch = spec.mode == kBadPitch && spec.pitch < 2 ? range(2, 3) : spec.pitch;
   p.image_base = kImageBase + (serial_ % 256) * kImageStride;
   serial_++;
   for (int a = 0; a < 32; a++) {
@@ -948,18 +985,26 @@ Committed Bench::make_desc(const DescSpec& spec) {
       break;
     case kSpanEdgeIn:
     case kSpanEdgeOut: {
-      // Largest K that passes the band-span bound, found by bisection over the model
-      p.fnum = uint32_t(range(1, 6));
-      p.sin_code[pick] = (range(0, 1) ? 1 : -1) * range((1 << 21) - 4096, 1 << 21);
+      // Largest K that passes the band-span bound, found by bisection over the bench's
+      // own formula. Up to FNUM 4 every build has that bound below K = 65535.
+      int sign = spec.sign ? spec.sign : (range(0, 1) ? 1 : -1);
+      p.fnum = uint32_t(range(1, 4));
+      p.sin_code[pick] = sign * range((1 << 21) - 4096, 1 << 21);
       int lo = 1, hi = 65535;
       p.k = uint32_t(lo);
-      if (!cbf::band_span_ok(p, nc_)) break;
+      if (!spec_span_ok(p, nc_, nd_)) {
+        error("bench: K = 1 fails the band span");
+        break;
+      }
       p.k = uint32_t(hi);
-      if (cbf::band_span_ok(p, nc_)) break;
+      if (spec_span_ok(p, nc_, nd_)) {
+        error("bench: K = 65535 passes the band span");
+        break;
+      }
       while (hi - lo > 1) {
         int mid = (lo + hi) / 2;
         p.k = uint32_t(mid);
-        if (cbf::band_span_ok(p, nc_)) {
+        if (spec_span_ok(p, nc_, nd_)) {
           lo = mid;
         } else {
           hi = mid;
@@ -976,12 +1021,15 @@ Committed Bench::make_desc(const DescSpec& spec) {
     case kSpanRound: {
       // One angle whose TXS sits just above or just below a whole row, so that S off by
       // one changes TX_ROWS, and an FNUM that puts K between the bounds of the two counts
-      int64_t d1 = nd_ - 1, c1 = nc_ - 1, row = int64_t(1) << 23;
+      bool half = p.pitch == 1;
+      int shift = half ? 12 : 11;
+      int64_t d1 = nd_ - 1, c1 = (half ? 2 * nc_ : nc_) - 1, row = int64_t(1) << 23;
       bool found = false;
       for (int tries = 0; tries < 200000 && !found; tries++) {
         int64_t k = range(0x400, 0xFFFF);
-        int64_t sn = range(1 << 16, 1 << 21) * (chance(50) ? 1 : -1);
-        int64_t a_exact = c1 * std::llabs((k * sn + 1024) >> 11);
+        int64_t sign = spec.sign ? spec.sign : (chance(50) ? 1 : -1);
+        int64_t sn = range(1 << 16, 1 << 21) * sign;
+        int64_t a_exact = c1 * std::llabs((k * sn + (int64_t(1) << (shift - 1))) >> shift);
         bool above = chance(50);
         int64_t m = ((d1 << 21) + a_exact + c1 + row - 1) / row * row;
         int64_t c = above ? (m - a_exact + c1) / d1 : (m - a_exact) / d1;
@@ -1026,7 +1074,7 @@ Committed Bench::make_desc(const DescSpec& spec) {
   c.bytes[3] |= uint8_t(range(0, 3) << 6);
   c.bytes[7] |= uint8_t(range(0, 15) << 4);
   c.bytes[13] |= uint8_t(range(0, 15) << 4);
-  c.bytes[15] |= uint8_t(range(0, 7) << 5);
+  c.bytes[15] |= uint8_t(range(0, 1) << 5);
   for (int i = 21; i < 24; i++) c.bytes[size_t(i)] = uint8_t(rng_());
   c.bytes[24] |= uint8_t(range(0, 127) << 1);
   for (int i = 25; i < 28; i++) c.bytes[size_t(i)] = uint8_t(rng_());
@@ -1034,13 +1082,39 @@ Committed Bench::make_desc(const DescSpec& spec) {
   for (int j = 0; j < 64; j++) c.bytes[size_t(321 + 2 * j)] |= uint8_t(range(0, 63) << 2);
   for (int i = 448; i < kDescBytes; i++) c.bytes[size_t(i)] = uint8_t(rng_());
   c.parsed = cbf::parse_descriptor(c.bytes.data(), nc_);
+  c.mode = spec.mode;
+  c.saturate = spec.saturate;
   mode_count_[spec.mode]++;
   if (!c.parsed.valid) mode_invalid_[spec.mode]++;
+  if (p.pitch == 1) {
+    half_count_++;
+    if (!c.parsed.valid) half_invalid_++;
+  }
+
+  // Every field but the one a mode breaks is in range, so the span modes and the valid
+  // ones are decided by the band span alone
+  switch (spec.mode) {
+    case kValid:
+    case kUnusedBad:
+    case kSpanEdgeIn:
+    case kSpanEdgeOut:
+    case kSpanRows:
+    case kSpanRound:
+      c.expect_valid = spec_span_ok(p, nc_, nd_) ? 1 : 0;
+      break;
+    case kCountZero:
+    case kCountHigh:
+      break;
+    default:
+      c.expect_valid = 0;
+      break;
+  }
   bool want_valid = spec.mode == kValid || spec.mode == kUnusedBad || spec.mode == kSpanEdgeIn;
-  bool want_invalid = !want_valid && spec.mode != kSpanRows && spec.mode != kSpanRound;
-  if (want_valid && !c.parsed.valid) error("bench: %s descriptor rejected (%s)", kModeNames[spec.mode], c.parsed.reason.c_str());
-  if (want_invalid && c.parsed.valid && spec.mode != kSpanEdgeOut) {
-    error("bench: %s descriptor accepted", kModeNames[spec.mode]);
+  if (want_valid && c.expect_valid != 1) error("bench: %s descriptor fails the band span", kModeNames[spec.mode]);
+  if (spec.mode == kSpanEdgeOut && c.expect_valid != 0) error("bench: span over descriptor passes the band span");
+  if (c.expect_valid >= 0 && c.parsed.valid != (c.expect_valid == 1)) {
+    error("bench: %s descriptor %s by the model (%s), the specification's checks %s it", kModeNames[spec.mode],
+          c.parsed.valid ? "accepted" : "rejected", c.parsed.reason.c_str(), c.expect_valid ? "accept" : "reject");
   }
   return c;
 }
@@ -1170,7 +1244,12 @@ void Bench::observe(const int* out, const svBitVecVal* wdata, const svBitVecVal*
   }
   if (cur_[kImgWValid] && out[kImgWReady]) {
     DpBurst& b = dp_w_.front();
-    if (b.number != UINT32_MAX && chance(40)) sat_q_.push_back({b.tag, range(1, 2 * nd_)});
+    if (b.number != UINT32_MAX && ens_[b.number].saturate) {
+      // Every pixel of the beat, in reports of at most one output cycle's count
+      for (int left = kBeatBytes / 2; left > 0; left -= 2 * nd_) sat_q_.push_back({b.tag, std::min(left, 2 * nd_)});
+    } else if (b.number != UINT32_MAX && chance(40)) {
+      sat_q_.push_back({b.tag, range(1, 2 * nd_)});
+    }
     b.beat++;
     if (b.beat > b.len) {
       if (b.number != UINT32_MAX) ens_[b.number].bursts_w++;
@@ -1286,6 +1365,10 @@ void Bench::on_ticket(const int* out, const svBitVecVal* cfg, const svBitVecVal*
     case kSkip:
       if (seq0 + uint32_t(num) > have) error("ticket needs starts up to %u, %u seen", seq0 + num, have);
       if ((kind == kRun) != c.parsed.valid) error("ticket kind %d for a descriptor valid %d", kind, c.parsed.valid);
+      if (c.expect_valid >= 0 && (kind == kRun) != (c.expect_valid == 1)) {
+        error("ticket kind %d for a %s descriptor that the specification's checks %s", kind,
+              kModeNames[c.mode], c.expect_valid ? "accept" : "reject");
+      }
       cons_seq_ += uint32_t(num);
       break;
     case kCut:
@@ -1313,6 +1396,8 @@ void Bench::on_ticket(const int* out, const svBitVecVal* cfg, const svBitVecVal*
   e.desc = c;
   const cbf::EnsembleParams& p = c.parsed.params;
   e.image_base = p.image_base;
+  e.saturate = c.saturate;
+  e.columns = p.pitch == 1 ? 2 * nc_ : nc_;
 
   // Dropped angles and the status the scheduler reports, from the model's fates
   int taken = kind == kCut ? int(limit - seq0) : num;
@@ -1333,7 +1418,7 @@ void Bench::on_ticket(const int* out, const svBitVecVal* cfg, const svBitVecVal*
   } else if (e.dropped == all) {
     e.status = cbf::kStatusAllDropped;
   } else {
-    int total = p.row_count * row_bytes_ / (burst_beats_ * kBeatBytes);
+    int total = p.row_count * e.columns * 2 / (burst_beats_ * kBeatBytes);
     e.bursts_planned = total;
     e.rf_error = rf_error_plan_.count(e.number) != 0;
     if (e.rf_error) e.bursts_planned = total / 2;
@@ -1353,7 +1438,7 @@ void Bench::on_ticket(const int* out, const svBitVecVal* cfg, const svBitVecVal*
     bool ok = field(kCfg.num_angles, 6) == (w[0] & 0x3F) && field(kCfg.k, 16) == (w[1] & 0xFFFF) &&
               field(kCfg.fnum, 8) == ((w[1] >> 16) & 0xFF) && field(kCfg.out_shift, 4) == ((w[1] >> 24) & 0xF) &&
               field(kCfg.t0, 21) == (w[2] & 0x1FFFFF) && field(kCfg.first_row, 12) == (w[3] & 0xFFF) &&
-              field(kCfg.row_count, 13) == ((w[3] >> 16) & 0x1FFF) &&
+              field(kCfg.row_count, 13) == ((w[3] >> 16) & 0x1FFF) && field(kCfg.pitch, 1) == (w[3] >> 30) &&
               field(kCfg.image_base, 40) == (uint64_t(w[4]) | uint64_t(w[5] & 0xFF) << 32);
     if (!ok) error("bank %d header fields differ from descriptor %u", bank, c.index);
     for (int a = 0; a < 32; a++) {
@@ -1659,6 +1744,13 @@ void Bench::record_written(const WBurst& b, bool error_resp) {
     if (res.written == error_resp) error("record %u write error %d, model written %d", number, error_resp, res.written);
   }
   if (obs.saturated != e.sat_total) error("record %u saturated %u, reported %u", number, obs.saturated, e.sat_total);
+  if (e.saturate && e.kind == kRun) {
+    uint32_t pixels = uint32_t(e.desc.parsed.params.row_count) * uint32_t(e.columns);
+    if (obs.saturated != pixels) {
+      error("record %u saturated %u, every one of its %u pixels was", number, obs.saturated, pixels);
+    }
+    saturated_records_++;
+  }
   uint64_t span = e.done_edge > e.ticket_edge ? e.done_edge - e.ticket_edge : 0;
   if (obs.cycles < span || obs.cycles > cycle_ - e.ticket_edge) {
     error("record %u cycles %u, ticket to done %llu, ticket to response %llu", number, obs.cycles,
@@ -1859,6 +1951,8 @@ int Bench::step(const svBitVecVal* out_bits, const svBitVecVal* wdata, const svB
       if (mode_count_[m]) printf(" %s %d/%d;", kModeNames[m], mode_invalid_[m], mode_count_[m]);
     }
     printf("\n");
+    printf("desc: %d/%d half-pitch descriptors rejected, %llu records of fully saturated images\n", half_invalid_,
+           half_count_, (unsigned long long)saturated_records_);
     if (pc_ < script_.size()) error("script stopped at step %zu (%s)", pc_, script_[pc_].name.c_str());
     printf("desc: %d errors\n", errors_);
     return errors_ ? 2 : 1;
@@ -1881,6 +1975,7 @@ void Bench::build_script() {
   phase_image_error();
   phase_record_error();
   phase_sweep();
+  phase_half_pitch();
   phase_slow();
   phase_reset();
   phase_ring_full();
@@ -1916,7 +2011,7 @@ void Bench::phase_back_to_back() {
   act("back to back", [this]() {
     for (int i = 0; i < 14; i++) {
       int num = range(1, 4);
-      push_desc({kValid, num, 8 * range(1, 8), chance(30)});
+      push_desc({kValid, num, 8 * range(1, 8), chance(30), range(0, 1)});
       int64_t n = planned_number(0);
       uint32_t s0 = cap_starts_;
       if (i == 3) model_.inject_fifo_drop(uint32_t(cap_epoch_), s0);
@@ -1941,23 +2036,25 @@ void Bench::phase_back_to_back() {
 
 // Invalid descriptors of every kind between valid ones; records stay in order
 void Bench::phase_invalid() {
-  const Mode bad[] = {kBadRows, kBadFirstRow, kBadAlign,    kZeroK,     kZeroF,      kBadT0,     kBadCosLow,
-                      kBadCosHigh, kBadSin, kSpanEdgeOut, kUnusedBad, kSpanEdgeIn, kSpanRound, kSpanRound};
+  const Mode bad[] = {kBadRows,    kBadFirstRow, kBadAlign,   kZeroK,    kZeroF,       kBadT0,
+                      kBadCosLow,  kBadCosHigh,  kBadSin,     kBadPitch, kSpanEdgeOut, kUnusedBad,
+                      kSpanEdgeIn, kSpanRound,   kSpanRound};
   for (Mode m : bad) {
     wait_room(12);
     wait_until("descriptor space", [this]() { return desc_space(3); });
     act("invalid", [this, m]() {
       int n1 = range(1, 3), n2 = range(1, 6), n3 = range(1, 3);
       push_desc({kValid, n1, 8, false});
-      push_desc({m, n2, 16, true});
-      push_desc({kValid, n3, 8, false});
+      push_desc({m, n2, 16, true, range(0, 1)});
+      push_desc({kValid, n3, 8, false, 1});
       starts(n1 + n2 + n3);
       commit();
     });
   }
   wait_quiet();
-  act("invalid", [this]() {
-    expect_records(15 + 42, "invalid");
+  uint64_t expected = 15 + 3 * std::size(bad);
+  act("invalid", [this, expected]() {
+    expect_records(expected, "invalid");
     check_state("invalid");
   });
 }
@@ -2386,7 +2483,7 @@ void Bench::phase_sweep() {
         if (chance(30)) m = chance(50) ? kSpanEdgeIn : kSpanEdgeOut;
         if (chance(15)) m = kSpanRound;
         int num = range(1, 3);
-        push_desc({m, num, 8 * range(1, 4), chance(20)});
+        push_desc({m, num, 8 * range(1, 4), chance(20), range(0, 1)});
         starts(num);
       }
       commit();
@@ -2396,6 +2493,64 @@ void Bench::phase_sweep() {
   act("sweep", [this, base]() {
     expect_records(*base + 60, "sweep");
     check_state("sweep");
+  });
+}
+
+// Half-pitch grids: accepted with the pitch in the bank, next to full-pitch ones; PITCH
+// codes 2 and 3 rejected; the band span just inside and just outside its bound at both
+// signs of the sine, with S rounded for the pitch; and a record counting every pixel of
+// a 4,096-row half-pitch image as saturated
+void Bench::phase_half_pitch() {
+  auto base = std::make_shared<uint64_t>(0);
+  act("half pitch", [this, base]() {
+    *base = records_;
+    for (int i = 0; i < 8; i++) {
+      int num = range(1, 4);
+      push_desc({kValid, num, 8 * range(1, 4), chance(30), i % 3 == 2 ? 0 : 1});
+      starts(num);
+    }
+    commit();
+  });
+  wait_quiet();
+  for (int code = 2; code <= 3; code++) {
+    act("pitch code", [this, code]() {
+      int n1 = range(1, 3), n2 = range(1, 3), n3 = range(1, 3);
+      push_desc({kValid, n1, 8, false, 1});
+      push_desc({kBadPitch, n2, 16, true, code});
+      push_desc({kValid, n3, 8, false, 1});
+      starts(n1 + n2 + n3);
+      commit();
+    });
+    wait_quiet();
+  }
+  for (int round = 0; round < 4; round++) {
+    for (int sign = -1; sign <= 1; sign += 2) {
+      wait_room(20);
+      wait_until("descriptor space", [this]() { return desc_space(6); });
+      act("half-pitch span", [this, sign]() {
+        for (Mode m : {kSpanEdgeIn, kSpanEdgeOut, kSpanRound}) {
+          int num = range(1, 3);
+          push_desc({m, num, 16, false, 1, sign});
+          starts(num);
+        }
+        int num = range(1, 3);
+        push_desc({kSpanRound, num, 16, false, 0, sign});
+        starts(num);
+        commit();
+      });
+    }
+  }
+  wait_quiet();
+  act("saturated image", [this]() {
+    push_desc({kValid, 1, 4096, true, 1, 0, true, 0});
+    starts(1);
+    commit();
+  });
+  wait_quiet();
+  act("half pitch", [this, base]() {
+    expect_records(*base + 14 + 32 + 1, "half pitch");
+    if (saturated_records_ == 0) error("no record of a fully saturated image");
+    check_state("half pitch");
   });
 }
 
@@ -2457,7 +2612,7 @@ void Bench::stream(int count) {
     wait_until("descriptor space", [this]() { return desc_space(1); });
     act("stream", [this]() {
       int num = range(1, 2);
-      push_desc({chance(25) ? kBadSin : kValid, num, 8, false});
+      push_desc({chance(25) ? kBadSin : kValid, num, 8, false, range(0, 1)});
       starts(num);
       commit();
     });

@@ -46,6 +46,10 @@ constexpr int kCarryPhases = kCarryLast - kCarryFirst + 1;
 constexpr int kNumCoefs = CBF_INTERP_SETS * CBF_INTERP_TAPS;
 constexpr uint32_t kAcqLengthReset = 2560;
 constexpr uint32_t kSlots = CBF_NUM_SLOTS;
+// ID of release 1.1 (block 0xCBF0, coefficient map 3) and PARAM's half-pitch flag
+constexpr uint32_t kIdValue = 0xCBF00311u;
+constexpr uint32_t kParamHalfPitch = 1u << 31;
+constexpr uint32_t kParamAngles = 32;
 
 // Header against the block model
 static_assert(CBF_REG_ID == cbf::reg::kId, "ID");
@@ -108,7 +112,6 @@ static_assert(CBF_IRQ_HALT_MASK == cbf::reg::kIrqHalt, "IRQ.HALT");
 static_assert(CBF_IRQ_DROP_MASK == cbf::reg::kIrqDrop, "IRQ.DROP");
 static_assert(CBF_IRQ_DISCARD_MASK == cbf::reg::kIrqDiscard, "IRQ.DISCARD");
 static_assert(CBF_IRQ_ERROR_MASK == cbf::reg::kIrqError, "IRQ.ERROR");
-static_assert(CBF_ID_VALUE == cbf::reg::kIdValue, "ID value");
 static_assert(CBF_HALT_BAD_COUNT == cbf::kHaltBadCount, "HALT_CAUSE 1");
 static_assert(CBF_HALT_READ_ERROR == cbf::kHaltReadError, "HALT_CAUSE 2");
 static_assert(CBF_CPL_OK == cbf::kStatusOk, "OK");
@@ -170,6 +173,8 @@ enum Cover {
   kCovFreeAccessLow,
   kCovFreeWrite,
   kCovFreeResetLow,
+  kCovIdRead,
+  kCovParamRead,
   kCount
 };
 
@@ -214,6 +219,8 @@ const char* const kCoverName[kCount] = {
     "FREE_MIN from the access phase of the read before",
     "writes to ACQ_FREE",
     "core resets with FREE_MIN below the slot count",
+    "ID reads",
+    "PARAM reads",
 };
 
 struct Pending {
@@ -492,11 +499,10 @@ struct Checker {
     if (k >= 0) return counter[k];
     switch (a) {
       case CBF_REG_ID:
-        return CBF_ID_VALUE;
+        return kIdValue;
       case CBF_REG_PARAM:
-        return CBF_FIELD_PUT(nc, CBF_PARAM_CHANNELS) | CBF_FIELD_PUT(depths, CBF_PARAM_DEPTHS) |
-               CBF_FIELD_PUT(CBF_NUM_SLOTS, CBF_PARAM_SLOTS) |
-               CBF_FIELD_PUT(CBF_MAX_ANGLES, CBF_PARAM_ANGLES);
+        return uint32_t(nc) | uint32_t(depths) << 8 | kSlots << 16 | kParamAngles << 24 |
+               kParamHalfPitch;
       case CBF_REG_CTRL:
         return enable;
       case CBF_REG_STATUS: {
@@ -687,6 +693,8 @@ struct Checker {
     int k = counter_index(a);
     if (!c.pwrite && k >= 0 && increment(k, c) != 0) cover[kCovIncrementRead]++;
     if (!c.pwrite && k >= 0) carry_window_reads[k].push_back(cycle);
+    if (!c.pwrite && a == CBF_REG_ID) cover[kCovIdRead]++;
+    if (!c.pwrite && a == CBF_REG_PARAM) cover[kCovParamRead]++;
     if (!c.pwrite && a == CBF_REG_ACQ_FREE) {
       uint32_t shown = CBF_FIELD_GET(pending.data, CBF_ACQ_FREE);
       uint32_t low = CBF_FIELD_GET(pending.data, CBF_ACQ_FREE_MIN);
@@ -877,6 +885,19 @@ struct Checker {
     last_psel = c.psel;
   }
 
+  // The ID and PARAM values of the header and the block model against the
+  // specification. They are checked at the end, because any error stops the run and
+  // the design's own reads should be checked first.
+  void check_constants() {
+    expect("header ID value", CBF_ID_VALUE, kIdValue);
+    expect("block model ID value", cbf::reg::kIdValue, kIdValue);
+    expect("header PARAM fields, all ones",
+           CBF_FIELD_PUT(0xFFu, CBF_PARAM_CHANNELS) | CBF_FIELD_PUT(0xFFu, CBF_PARAM_DEPTHS) |
+               CBF_FIELD_PUT(0xFFu, CBF_PARAM_SLOTS) | CBF_FIELD_PUT(0xFFu, CBF_PARAM_ANGLES),
+           0x7FFFFFFFu);
+    expect("block model PARAM half-pitch flag", cbf::reg::kParamHalfPitch, kParamHalfPitch);
+  }
+
   // The header's descriptor and record fields against the block model's packing
   void check_header() {
     cbf::Record r{};
@@ -1043,6 +1064,7 @@ int regs_errors() { return int(g.errors); }
 
 int regs_finish() {
   std::printf("tb_regs: %ld cycles, coverage:\n", g.cycle);
+  g.check_constants();
   for (int k = 0; k < kCount; k++) {
     std::printf("  %-48s %ld\n", kCoverName[k], g.cover[k]);
     if (g.cover[k] == 0) g.error("nothing covered for: %s", kCoverName[k]);
