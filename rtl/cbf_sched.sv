@@ -17,12 +17,12 @@ module cbf_sched
     input logic i_rst_n,
 
     // Configuration banks, their derived tables and the acquisition ring base
-    input cfg_bank_t [1:0]                             i_cfg,
-    input logic      [1:0]                             i_cfg_ready,
-    input logic      [1:0][HALF_APERTURE:1][THR_W-1:0] i_thr,
-    input logic      [1:0][HALF_APERTURE:0][DSQ_W-1:0] i_dsq,
-    input slope_t    [1:0][ MAX_ANGLES-1:0]            i_slope,
-    input addr_t                                       i_acq_base,
+    input cfg_bank_t [1:0]                            i_cfg,
+    input logic      [1:0]                            i_cfg_ready,
+    input logic      [1:0][    APERTURE:1][THR_W-1:0] i_thr,
+    input logic      [1:0][    APERTURE:0][DSQ_W-1:0] i_dsq,
+    input slope_t    [1:0][MAX_ANGLES-1:0]            i_slope,
+    input addr_t                                      i_acq_base,
 
     // Descriptor engine
     input  logic    i_ticket_valid,

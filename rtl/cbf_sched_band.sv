@@ -5,10 +5,12 @@
 // the pass's offset, the band is handed to the datapath to prepare, and the prepared
 // bands wait in issue order. The oldest one issues once the datapath can start it, its
 // rows have landed (rule 2) and, if it produces output, a band buffer credit is held.
-// A band whose rows all lie outside the acquisition, and a band of an aborted ensemble
-// that was already prepared, issue without the window. Every other band of an aborted
-// ensemble is dropped before preparation, and a marker in place of its last band still
-// ends the ensemble here.
+// A half-pitch band is prepared and issued as two half-bands, h = 0 then h = 1, which
+// stay one unit: h = 0 issues only once h = 1 is prepared, and only h = 0 takes a
+// credit. A band whose rows all lie outside the acquisition, and a band of an aborted
+// ensemble that was already prepared, issue without the window. Every other band of an
+// aborted ensemble is dropped before preparation, and a marker in place of its last
+// band still ends the ensemble here.
 module cbf_sched_band
   import cbf_pkg::*;
   import cbf_sched_pkg::*;
@@ -73,7 +75,7 @@ module cbf_sched_band
 );
 
   localparam int PASS_QUEUE = 4;
-  localparam int INFO_QUEUE = 4;
+  localparam int INFO_QUEUE = RANGE_BANDS;
   localparam int ISSUE_QUEUE = 4;
   localparam int DONE_QUEUE = 4;
   localparam int CREDITS = 4;
@@ -89,6 +91,7 @@ module cbf_sched_band
     tag_t       tag;
     angle_idx_t angle;
     role_e      role;
+    pitch_e     pitch;
     row_t       row;
     row_t       img_row;
     tile_band_t tile_band;
@@ -150,6 +153,7 @@ module cbf_sched_band
     info.tag = pass_r.seg.tag;
     info.angle = pass_r.seg.angle;
     info.role = pass_r.seg.role;
+    info.pitch = pass_r.seg.pitch;
     info.row = row_r;
     info.img_row = img_row_r;
     info.tile_band = tile_band_t'(band_r);
@@ -196,6 +200,8 @@ module cbf_sched_band
   logic       compose;
   logic       commit;
   logic       drop;
+  logic       head_half;
+  logic       second_r;
 
   cbf_sched_fifo #(
       .DATA_T(band_info_t),
@@ -240,11 +246,23 @@ module cbf_sched_band
   issue_t prep_issue_r;
   logic prep_take;
 
-  assign drop = info_head.marker || i_ctx_aborted[info_head.ctx];
+  // A half-pitch band is committed twice from the head, h = 0 and then h = 1. Once h = 0
+  // is committed an abort no longer drops the band, because h = 0 will issue and its
+  // band buffer is freed only by a complete band.
+  assign head_half = info_head.pitch == PITCH_HALF;
+  assign drop = !second_r && (info_head.marker || i_ctx_aborted[info_head.ctx]);
   assign iq_full = iq_count == ($clog2(ISSUE_QUEUE + 1))'(ISSUE_QUEUE);
   assign commit = info_valid && range_valid && !drop && !prep_valid_r && !iq_full;
-  assign compose = commit || (info_valid && range_valid && drop);
+  assign compose = (commit && (!head_half || second_r)) || (info_valid && range_valid && drop);
   assign prep_take = prep_valid_r && i_prep_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_r <= 1'b0;
+    end else if (commit && head_half) begin
+      second_r <= !second_r;
+    end
+  end
 
   always_comb begin
     composed.ctx = info_head.ctx;
@@ -252,8 +270,10 @@ module cbf_sched_band
     composed.low = wptr_t'(range_head.low) + info_head.offset;
     composed.high = wptr_t'(range_head.high) + info_head.offset;
     composed.rows = !range_head.empty;
-    composed.out_band = info_head.role inside {ROLE_LAST, ROLE_ONLY};
-    composed.angle_end = info_head.angle_end;
+    composed.out_band = info_head.role inside {ROLE_LAST, ROLE_ONLY} && !second_r;
+    composed.angle_end = info_head.angle_end && (!head_half || second_r);
+    composed.pitch = info_head.pitch;
+    composed.odd = second_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -273,9 +293,14 @@ module cbf_sched_band
           tag: info_head.tag,
           angle: info_head.angle,
           role: info_head.role,
+          pitch: info_head.pitch,
+          odd: second_r,
           row: info_head.row,
           img_row: info_head.img_row,
           tile_band: info_head.tile_band,
+          need_low: range_head.low,
+          need_high: range_head.high,
+          need_empty: range_head.empty,
           length: info_head.length,
           pos_off: info_head.offset[POS_W-1:0],
           last: info_head.final_band
@@ -309,6 +334,8 @@ module cbf_sched_band
   logic                 credit_ok;
   logic  [CREDIT_W-1:0] credits_r;
   logic                 head_aborted;
+  logic                 head_paired;
+  logic                 iq_pair;
   logic                 next_valid;
   ctx_t                 next_ctx;
   wptr_t                next_low;
@@ -342,7 +369,9 @@ module cbf_sched_band
   assign bypass = !iq_head.rows || head_aborted;
   assign rows_ok = bypass || band_ok_r;
   assign credit_ok = !iq_head.out_band || credits_r != '0;
-  assign issue = iq_valid && i_issue_ready && !issue_r && rows_ok && credit_ok;
+  assign iq_pair = iq_count[$bits(iq_count)-1:1] != '0;
+  assign head_paired = iq_head.pitch == PITCH_FULL || iq_head.odd || iq_pair;
+  assign issue = iq_valid && i_issue_ready && !issue_r && rows_ok && credit_ok && head_paired;
 
   assign o_win_band_valid = next_valid && next_rows && !i_ctx_aborted[next_ctx];
   assign o_win_band_low = next_low;
@@ -474,7 +503,7 @@ module cbf_sched_band
   assign o_abort_again_tag = iq_head.tag;
   assign o_angle_done = issue && !head_aborted && iq_head.angle_end;
   assign o_wait_rows = iq_valid && !rows_ok;
-  assign o_wait_table = iq_valid ? !i_issue_ready : !o_idle;
+  assign o_wait_table = iq_valid ? !i_issue_ready || !head_paired : !o_idle;
   assign o_wait_credit = iq_valid && !credit_ok;
   assign o_idle = !queued_valid && !pass_valid_r && !info_valid && !prep_valid_r && !iq_valid;
 
@@ -532,6 +561,68 @@ module cbf_sched_band
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_win_band_issue && window_bands_r != '0 |-> !low_step[WPTR_W-1]);
+
+  // Half-bands: h = 1 is prepared right behind its h = 0 with every other field equal,
+  // h = 0 issues only with its h = 1 prepared, and h = 1 is the next band to issue
+  logic  prep_first;
+  logic  prep_second;
+  logic  issue_first;
+  logic  issue_second;
+  logic  prep_open_r;
+  band_t prep_first_r;
+  band_t prep_match;
+  logic  issue_open_r;
+  ctx_t  issue_ctx_r;
+  wptr_t issue_low_r;
+  wptr_t issue_high_r;
+
+  assign prep_first   = o_prep_band.pitch == PITCH_HALF && !o_prep_band.odd;
+  assign prep_second  = o_prep_band.pitch == PITCH_HALF && o_prep_band.odd;
+  assign issue_first  = iq_head.pitch == PITCH_HALF && !iq_head.odd;
+  assign issue_second = iq_head.pitch == PITCH_HALF && iq_head.odd;
+
+  always_comb begin
+    prep_match = prep_first_r;
+    prep_match.odd = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prep_open_r  <= 1'b0;
+      issue_open_r <= 1'b0;
+    end else begin
+      if (prep_take) begin
+        prep_open_r <= prep_first;
+      end
+      if (issue) begin
+        issue_open_r <= issue_first;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (prep_take) begin
+      prep_first_r <= o_prep_band;
+    end
+    if (issue) begin
+      issue_ctx_r  <= iq_head.ctx;
+      issue_low_r  <= iq_head.low;
+      issue_high_r <= iq_head.high;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   prep_take |-> prep_open_r == prep_second);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   prep_take && prep_open_r |-> o_prep_band == prep_match);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_prep_valid && o_prep_band.pitch == PITCH_FULL |-> !o_prep_band.odd);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && issue_first |-> iq_pair);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> issue_open_r == issue_second);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue && issue_open_r |-> iq_head.ctx == issue_ctx_r
+                   && iq_head.low == issue_low_r && iq_head.high == issue_high_r
+                   && !iq_head.out_band);
 
   // Pending counts stay within the queues
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_pending_checks

@@ -1,13 +1,14 @@
 // Pass walker, RF row fetch and landing
 
 // The walker steps through the tiles of each ensemble and, inside a tile, through its
-// surviving angles, asking for each pass's row range. The fetcher takes the passes in
-// the same order. A pass starts at the window's reserved pointer, so its rows follow
-// the previous pass's rows in the buffer, and the pass is handed to the band stage
-// before its 4-row reads go out, one per window grant. Reads return in order, so each
-// landed beat is written at the window's landed pointer and every completed row moves
-// that pointer on. An aborted ensemble stops reading at once, and the walker jumps to
-// its last pass so that the later stages still see the ensemble end.
+// surviving angles, asking for each pass's row range. A half-pitch tile has half the
+// rows, so that it holds as many pixels as a full-pitch one. The fetcher takes the
+// passes in the same order. A pass starts at the window's reserved pointer, so its rows
+// follow the previous pass's rows in the buffer, and the pass is handed to the band
+// stage before its 4-row reads go out, one per window grant. Reads return in order, so
+// each landed beat is written at the window's landed pointer and every completed row
+// moves that pointer on. An aborted ensemble stops reading at once, and the walker
+// jumps to its last pass so that the later stages still see the ensemble end.
 module cbf_sched_fetch
   import cbf_pkg::*;
   import cbf_sched_pkg::*;
@@ -17,7 +18,7 @@ module cbf_sched_fetch
 
     // Banks and the acquisition ring base
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the first row and row count are read here, and the base's slot bits
+    // Only the first row, row count and pitch are read here, and the base's slot bits
     input cfg_bank_t [1:0] i_cfg,
     input logic      [1:0] i_cfg_ready,
     input addr_t           i_acq_base,
@@ -77,9 +78,10 @@ module cbf_sched_fetch
     output ctx_t o_fetch_end_ctx
 );
 
-  localparam int PASS_QUEUE = 2;
+  localparam int PASS_QUEUE = RANGE_PASSES;
   localparam int BAND_ROWS_W = $clog2(BAND_ROWS);
   localparam int TILE_SHIFT = $clog2(TILE_ROWS);
+  localparam int HALF_TILE_SHIFT = $clog2(HALF_TILE_ROWS);
   localparam int ROW_SHIFT = $clog2(RF_ROW_BYTES);
   localparam int SLOT_SHIFT = $clog2(SLOT_BYTES);
   localparam int TOTAL_BANDS_W = LEN_W - BAND_ROWS_W;
@@ -139,6 +141,9 @@ module cbf_sched_fetch
   row_t                             first_row;
   logic         [TOTAL_BANDS_W-1:0] bands_less_one;
   logic         [       TILE_W-1:0] tiles_less_one;
+  logic                             queue_half;
+  logic         [TOTAL_BANDS_W-1:0] tile_band_mask;
+  logic                             walk_half_r;
   ens_ctx_t                         walk_ctx;
   logic                             walk_aborted;
   logic                             at_last_tile;
@@ -147,14 +152,20 @@ module cbf_sched_fetch
   logic                             emit;
   logic                             jump;
   seg_t                             pass;
+  row_t                             tile_rows;
 
   // Geometry of the ensemble at the queue head
   assign queue_bank = i_ctx[walk_queue_ctx].bank;
   assign row_count = i_cfg[queue_bank].row_count;
   assign first_row = i_cfg[queue_bank].first_row;
+  assign queue_half = i_cfg[queue_bank].pitch == PITCH_HALF;
   assign bands_less_one = TOTAL_BANDS_W'((row_count >> BAND_ROWS_W) - 1'b1);
-  assign tiles_less_one = TILE_W'(bands_less_one >> (TILE_SHIFT - BAND_ROWS_W));
+  assign tiles_less_one = queue_half ? TILE_W'(bands_less_one >> (HALF_TILE_SHIFT - BAND_ROWS_W))
+                                     : TILE_W'(bands_less_one >> (TILE_SHIFT - BAND_ROWS_W));
+  assign tile_band_mask = queue_half ? TOTAL_BANDS_W'(HALF_TILE_BANDS - 1)
+                                     : TOTAL_BANDS_W'(TILE_BANDS - 1);
   assign walk_ctx = i_ctx[walk_ctx_r];
+  assign tile_rows = walk_half_r ? row_t'(HALF_TILE_ROWS) : row_t'(TILE_ROWS);
   assign walk_aborted = i_ctx_aborted[walk_ctx_r];
   assign at_last_tile = tile_r == last_tile_r;
   assign at_final = at_last_tile && index_r == last_index_r;
@@ -177,11 +188,18 @@ module cbf_sched_fetch
     end else begin
       pass.role = ROLE_MIDDLE;
     end
+    pass.pitch = walk_half_r ? PITCH_HALF : PITCH_FULL;
     pass.slot = walk_ctx.slot[index_r[ANGLE_W-1:0]];
     pass.length = walk_ctx.length[index_r[ANGLE_W-1:0]];
     pass.row = row_r;
     pass.img_row = img_row_r;
-    pass.bands = at_last_tile ? last_bands_r : bands_t'(TILE_BANDS);
+    if (at_last_tile) begin
+      pass.bands = last_bands_r;
+    end else if (walk_half_r) begin
+      pass.bands = bands_t'(HALF_TILE_BANDS);
+    end else begin
+      pass.bands = bands_t'(TILE_BANDS);
+    end
     pass.last_tile = at_last_tile;
     pass.final_seg = at_final;
   end
@@ -219,19 +237,22 @@ module cbf_sched_fetch
   always_ff @(posedge i_clk) begin
     if (walk_state_r == W_SETUP) begin
       walk_ctx_r <= walk_queue_ctx;
+      walk_half_r <= queue_half;
       index_r <= '0;
       last_index_r <= i_ctx[walk_queue_ctx].survivors - 1'b1;
       tile_r <= '0;
       last_tile_r <= tiles_less_one;
-      last_bands_r <= bands_t'(bands_less_one[TILE_SHIFT-BAND_ROWS_W-1:0]) + 1'b1;
+      last_bands_r <= bands_t'(bands_less_one & tile_band_mask) + 1'b1;
       row_r <= first_row;
       img_row_r <= '0;
       last_row_r <= first_row + rows_less_one_r;
-      last_tile_img_r <= row_t'(tiles_less_one) << TILE_SHIFT;
-      last_tile_span_r <= row_t'({bands_less_one[TILE_SHIFT-BAND_ROWS_W-1:0], BAND_ROWS_W'(0)})
+      last_tile_img_r <= row_t'(tiles_less_one) << (queue_half ? HALF_TILE_SHIFT : TILE_SHIFT);
+      last_tile_span_r <= row_t'({bands_less_one & tile_band_mask, BAND_ROWS_W'(0)})
           + row_t'(BAND_ROWS - 1);
       if (tiles_less_one == '0) begin
         row_end_r <= first_row + rows_less_one_r;
+      end else if (queue_half) begin
+        row_end_r <= first_row + row_t'(HALF_TILE_ROWS - 1);
       end else begin
         row_end_r <= first_row + row_t'(TILE_ROWS - 1);
       end
@@ -245,12 +266,12 @@ module cbf_sched_fetch
       if (index_r == last_index_r) begin
         index_r <= '0;
         tile_r <= tile_r + 1'b1;
-        row_r <= row_r + row_t'(TILE_ROWS);
-        img_row_r <= img_row_r + row_t'(TILE_ROWS);
+        row_r <= row_r + tile_rows;
+        img_row_r <= img_row_r + tile_rows;
         if (tile_r + 1'b1 == last_tile_r) begin
           row_end_r <= last_row_r;
         end else begin
-          row_end_r <= row_end_r + row_t'(TILE_ROWS);
+          row_end_r <= row_end_r + tile_rows;
         end
       end else begin
         index_r <= index_r + 1'b1;

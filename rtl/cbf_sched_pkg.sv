@@ -14,9 +14,15 @@ package cbf_sched_pkg;
   // Window pointers carry one wrap bit above a buffer position
   localparam int WPTR_W = POS_W + 1;
 
-  // Bands of a tile, 1 to TILE_BANDS
+  // Bands of a tile, 1 to TILE_BANDS, and tiles of an image at either pitch
   localparam int BANDS_W = $clog2(TILE_BANDS + 1);
-  localparam int TILE_W = $clog2(MAX_SAMPLES / TILE_ROWS);
+  localparam int TILE_W = $clog2(MAX_SAMPLES / HALF_TILE_ROWS);
+
+  // Row range requests outstanding: passes of the walker and bands of the band stage.
+  // The bands cover the range latency of about 35 cycles, so the reduced build, whose
+  // bands take 8 cycles, keeps more of them.
+  localparam int RANGE_PASSES = 2;
+  localparam int RANGE_BANDS = (NUM_PAIRS < 16) ? 8 : 4;
 
   // Band order counters for the exit marks
   localparam int MARK_W = 8;
@@ -51,6 +57,7 @@ package cbf_sched_pkg;
     tag_t tag;
     angle_idx_t angle;
     role_e role;
+    pitch_e pitch;
     slot_t slot;
     len_t length;
     row_t row;  // absolute row of its first band
@@ -83,6 +90,8 @@ package cbf_sched_pkg;
     logic rows;  // needs landed rows
     logic out_band;  // holds an output band buffer
     logic angle_end;  // last band of an angle
+    pitch_e pitch;
+    logic odd;  // half-band h
   } issue_t;
 
 endpackage

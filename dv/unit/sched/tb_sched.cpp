@@ -61,6 +61,11 @@ enum Obs {
   kObsRValid,
   kObsResetN,
   kObsTicketValid,
+  kObsPrepPitch,
+  kObsPrepOdd,
+  kObsPrepNeedLow,
+  kObsPrepNeedHigh,
+  kObsPrepNeedEmpty,
   kNumObs
 };
 
@@ -155,10 +160,11 @@ struct Geometry {
   int row_beats = 0;
   int beat_channels = 0;
   int tile_rows = 0;
+  int half_tile_rows = 0;
   int buf_depth = 0;
   int pairs() const { return channels / 2; }
   int half() const { return channels / 4; }
-  int tile_bands() const { return tile_rows / depths; }
+  int tile_rows_of(int pitch) const { return pitch ? half_tile_rows : tile_rows; }
   int row_bytes() const { return row_beats * 64; }
   int burst_beats() const { return 4 * row_beats; }
   int build() const { return depths + 7 + half() + 24; }
@@ -194,6 +200,8 @@ struct Item {
   int engine_abort_after = -1;
   int late_abort = -1;  // image write error this many cycles after the last credit, or none
   int rf_error_burst = -1;
+  int abort_band = -1;  // image write error at this half-pitch band of the ensemble
+  int abort_half = 0;   // after h = 0 is prepared (0), h = 1 is prepared (1), h = 0 issued (2)
   long ticket_at = 0;  // earliest ticket cycle, relative to the phase until it starts
   std::vector<int> acq;  // per angle, index into the acquisition list or -1
   // progress
@@ -211,6 +219,8 @@ struct Item {
   int first_band = 0;
   int num_bands = 0;
   int issued = 0;
+  long first_issue = -1;
+  long last_issue = -1;
   int expected_discard = 0;
   std::string note;
 };
@@ -224,9 +234,20 @@ struct Band {
   int img_row = 0;
   int tile_band = 0;
   int length = 0;
+  int pitch = 0;
+  int odd = 0;
+  int index = 0;  // band of its ensemble, both halves alike
   bool last = false;
-  bool output = false;
+  bool output = false;  // its pixels go to the output stage
+  bool credit = false;  // takes an output band buffer: the band, or its h = 0
   bool angle_end = false;
+  // Row range, expected from the contract and as prepared
+  bool need_empty = false;
+  int need_low = 0;
+  int need_high = 0;
+  bool got_empty = false;
+  int got_low = 0;
+  int got_high = 0;
   int pos_off = -1;
   bool prepped = false;
   bool issued = false;
@@ -265,9 +286,12 @@ class Bench {
   Bench(int seed, const Geometry& g, const std::string& test, int verbose)
       : seed_(seed), g_(g), rng_(mix64(static_cast<uint64_t>(seed) * 7919 + 11)), verbose_(verbose) {
     if (test == "all") {
-      phases_ = {"basic", "kinds", "edge",   "span",    "flood", "errors", "late",
-                 "reset", "starved", "rows", "delay", "out",   "idle",  "drained", "hold"};
-      if (g_.channels == 128) phases_.push_back("perf");
+      phases_ = {"basic", "kinds", "edge", "span",    "flood", "errors", "late",  "reset",     "starved",
+                 "rows",  "delay", "out",  "idle",    "drained", "hold", "half", "halfabort", "pitch"};
+      if (g_.channels == 128) {
+        phases_.push_back("perf");
+        phases_.push_back("perfhalf");
+      }
     } else {
       phases_ = {test};
       // A reset phase ends in the reset, so a normal phase follows it
@@ -307,7 +331,11 @@ class Bench {
   void build_late();
   void build_reset();
   void build_perf();
-  void build_throughput(int k, bool alternate);
+  void build_throughput(int k, bool alternate, int pitch);
+  void build_half();
+  void build_pitch();
+  void build_half_abort();
+  cbf::EnsembleParams half_params(int k, const std::vector<double>& degrees);
   cbf::EnsembleParams directed_params();
   Acq& add_directed(int* seq, long* time, const cbf::EnsembleParams& p, const char* name);
   int build_cause(int cause);
@@ -324,12 +352,14 @@ class Bench {
   void on_ar(const int* obs);
   void on_done(const int* obs);
   void plan_bands(int i);
+  void expected_range(Band& b) const;
   void check_band_rows(Band& b);
   void abort_item(int i, int cause, long at);
   int item_of_tag(int tag) const;
   int beat_sample(int id, int row, int beat, int ch) const;
   bool phase_complete() const;
   void report_phase(int free_count);
+  void report_boundaries();
   bool bands_pending() const;
   bool acquisitions_complete(int i) const;
   bool cause_condition() const;
@@ -407,6 +437,11 @@ class Bench {
   bool prev_prep_take_ = false;
   long prep_hold_until_ = 0;  // no preparation taken before this cycle
   long build_extra_ = 0;      // added to every table build
+  long build_cycles_ = 0;     // table build of the stand-in
+  long drain_base_ = 30;      // output buffer drain after the band's last beat, at least
+  long issue_hold_until_ = 0;  // no issue ready before this cycle
+  double split_prep_ = 0.0;    // chance of holding an h = 1 back until its h = 0's table is built
+  long pair_due_ = -1;         // h = 1 that must be the next band issued
   long credit_delay_ = 0;     // added to every output buffer drain
   long hold_until_ = 0;       // tickets held as by a halted engine before this cycle
   bool hold_random_ = false;  // after that, random tickets held until complete and a while on
@@ -752,7 +787,7 @@ void Bench::build_reset() {
   reset_at_ = rand_int(1200, 4000);
 }
 
-void Bench::build_perf() { build_throughput(4 * 4096, false); }
+void Bench::build_perf() { build_throughput(4 * 4096, false, 0); }
 
 // The directed phases' single-angle ensemble, whose every band needs rows and
 // produces output
@@ -830,7 +865,7 @@ int Bench::build_hold() {
   return kPerfIdle;
 }
 
-void Bench::build_throughput(int k, bool alternate) {
+void Bench::build_throughput(int k, bool alternate, int pitch) {
   add_epoch_end(0, 0);
   int seq = 0;
   long time = 20;
@@ -854,11 +889,125 @@ void Bench::build_throughput(int k, bool alternate) {
     p.t0 = 0;
     p.first_row = 0;
     p.row_count = 2560;
+    p.pitch = pitch;
     if (!legal(p)) error("perf descriptor rejected");
     add_ensemble(1, &seq, &time, p, 1, 2, 0.0, 2560, "perf");
     for (int a = 0; a < 8; ++a) acqs_[items_.back().acq[a]].duration = 10;
   }
   add_epoch_end(1, seq);
+}
+
+// A half-pitch ensemble over rows 2,048 to 2,559, which are tiles 8 and 9 of a
+// 2,560-row half-pitch grid, at the given K (in units) and angles
+cbf::EnsembleParams Bench::half_params(int k, const std::vector<double>& degrees) {
+  cbf::EnsembleParams p = make_params(int(degrees.size()), 0.34, 8);
+  for (size_t a = 0; a < degrees.size(); ++a) {
+    double v = std::sin(degrees[a] * 3.14159265358979 / 180.0);
+    p.sin_code[a] = int32_t(std::lround(v * (1 << 22)));
+    p.cos_code[a] = int32_t(std::lround(std::sqrt(1 - v * v) * (1 << 22)));
+  }
+  p.k = uint32_t(k * 4096);
+  p.fnum = 16;
+  p.t0 = 0;
+  p.first_row = 2048;
+  p.row_count = 512;
+  p.pitch = 1;
+  if (!legal(p)) error("half-pitch descriptor at K %d rejected", k);
+  return p;
+}
+
+// Half pitch at +-20 degrees and K = 4 and 8 over tiles 8 and 9. At a negative sine
+// the lowest delay of a band lies at the last grid column, half a pitch past the
+// element where the wave leaves the probe. Some h = 1 preparations are held until the
+// table of their h = 0 is built, which must then wait.
+void Bench::build_half() {
+  add_epoch_end(0, 0);
+  latency_ = kShortLatency;
+  split_prep_ = 0.2;
+  int seq = 0;
+  long time = 20;
+  add_ensemble(1, &seq, &time, half_params(4, {-20.0}), 50, 100, 0.0, 4096, "half K 4 -20");
+  add_ensemble(1, &seq, &time, half_params(4, {20.0, -20.0}), 50, 100, 0.0, 4096, "half K 4 +-20");
+  add_ensemble(1, &seq, &time, half_params(8, {-20.0}), 50, 100, 0.0, 4096, "half K 8 -20");
+  add_ensemble(1, &seq, &time, half_params(8, {-20.0, 0.0, 20.0}), 50, 100, 0.0, 4096, "half K 8 three");
+  // Acquisitions that end inside the grid, so the last bands clip or need no rows
+  add_ensemble(1, &seq, &time, half_params(8, {20.0, -20.0}), 50, 100, 0.0, 2300, "half K 8 short");
+  cbf::EnsembleParams p = half_params(4, {-20.0, 20.0});
+  p.t0 = -200 * 256;
+  add_ensemble(1, &seq, &time, p, 50, 100, 0.0, 0, "half K 4 t0 -200");
+  add_epoch_end(1, seq);
+}
+
+// Image write errors with h = 0 alone prepared, with both halves prepared, and between
+// the issues of the two halves. The ensemble after each must still start in time.
+void Bench::build_half_abort() {
+  add_epoch_end(0, 0);
+  latency_ = kShortLatency;
+  int seq = 0;
+  long time = 20;
+  for (int e = 0; e < 6; ++e) {
+    cbf::EnsembleParams p = half_params(e % 2 ? 8 : 4, {e % 2 ? 20.0 : -20.0, e % 2 ? -20.0 : 20.0});
+    add_ensemble(1, &seq, &time, p, 20, 60, 0.0, 4096, "half abort");
+    if (e % 2 == 0) {
+      items_.back().abort_band = rand_int(2, 20);
+      items_.back().abort_half = e / 2;
+    }
+  }
+  add_epoch_end(1, seq);
+}
+
+// Full- and half-pitch ensembles back to back. A change of pitch may stall the array no
+// longer than a boundary between ensembles of one pitch.
+void Bench::build_pitch() {
+  add_epoch_end(0, 0);
+  latency_ = kShortLatency;
+  p_rvalid_ = 1.0;
+  p_arready_ = 1.0;
+  // Tables and band buffers keep pace with the array, so that only the scheduler can
+  // stall it at a boundary
+  build_cycles_ = 2;
+  drain_base_ = 0;
+  drain_max_ = 2;
+  int seq = 0;
+  long time = 20;
+  const int pitches[9] = {0, 0, 1, 1, 0, 1, 0, 0, 1};
+  int rows = g_.channels == 128 ? 128 : 512;
+  for (int e = 0; e < 9; ++e) {
+    cbf::EnsembleParams p = make_params(rand_int(1, 3), 0.34, rows);
+    p.row_count = rows;
+    p.first_row = rand_int(0, 1500);
+    p.pitch = pitches[e];
+    if (!legal(p)) p = half_params(4, {20.0, -20.0});
+    add_ensemble(1, &seq, &time, p, 2, 10, 0.0, 4096, pitches[e] ? "half" : "full");
+  }
+  add_epoch_end(1, seq);
+}
+
+// Array stall at each ensemble boundary of the phase: cycles from the end of one
+// ensemble's last band to the next ensemble's first issue
+void Bench::report_boundaries() {
+  long same = -1;
+  long change = -1;
+  int previous = -1;
+  for (size_t i = 0; i < items_.size(); ++i) {
+    const Item& it = items_[i];
+    if (it.kind != kRun || it.first_issue < 0) continue;
+    if (previous >= 0) {
+      const Item& before = items_[size_t(previous)];
+      long stall = it.first_issue - (before.last_issue + g_.pairs());
+      bool changed = before.params.pitch != it.params.pitch;
+      std::printf("boundary %d to %zu, pitch %d to %d: array stalled %ld cycles\n", previous, i,
+                  before.params.pitch, it.params.pitch, stall);
+      long& worst = changed ? change : same;
+      worst = std::max(worst, stall);
+    }
+    previous = int(i);
+  }
+  if (same < 0 || change < 0) {
+    error("pitch phase without boundaries of both kinds");
+  } else if (change > std::max(same, 0L)) {
+    error("a pitch change stalled the array %ld cycles, a boundary of one pitch at most %ld", change, same);
+  }
 }
 
 void Bench::reset_state() {
@@ -923,6 +1072,11 @@ void Bench::reset_state() {
   stats_ = Stats{};
   prep_hold_until_ = 0;
   build_extra_ = 0;
+  build_cycles_ = g_.build();
+  drain_base_ = 30;
+  issue_hold_until_ = 0;
+  split_prep_ = 0.0;
+  pair_due_ = -1;
   credit_delay_ = 0;
   hold_until_ = 0;
   hold_random_ = false;
@@ -974,11 +1128,19 @@ void Bench::start_phase() {
     expect_cause_ = build_hold();
   } else if (name == "perf") {
     build_perf();
+  } else if (name == "perfhalf") {
+    build_throughput(4 * 4096, false, 1);
+  } else if (name == "half") {
+    build_half();
+  } else if (name == "halfabort") {
+    build_half_abort();
+  } else if (name == "pitch") {
+    build_pitch();
   } else if (name == "perf9") {
     // Above the stall-free range: angle and tile changes wait for rows
-    build_throughput(36454, false);
+    build_throughput(36454, false, 0);
   } else if (name == "perf9alt") {
-    build_throughput(36454, true);
+    build_throughput(36454, true, 0);
   } else {
     error("unknown test %s", name.c_str());
   }
@@ -1039,6 +1201,8 @@ int Bench::cfg_field(int bank, int field, int index) const {
       return int(uint32_t(d.dsq[index] >> 32));
     case 11:
       return int(d.S[index]);
+    case 12:
+      return p.pitch;
     default:
       return 0;
   }
@@ -1068,9 +1232,12 @@ void Bench::plan_bands(int i) {
   }
   it.first_band = int(bands_.size());
   const cbf::EnsembleParams& p = it.params;
-  int tiles = (p.row_count + g_.tile_rows - 1) / g_.tile_rows;
+  int tile_rows = g_.tile_rows_of(p.pitch);
+  int halves = p.pitch ? 2 : 1;
+  int tiles = (p.row_count + tile_rows - 1) / tile_rows;
+  int index = 0;
   for (int t = 0; t < tiles; ++t) {
-    int rows = std::min(g_.tile_rows, p.row_count - t * g_.tile_rows);
+    int rows = std::min(tile_rows, p.row_count - t * tile_rows);
     int nb = rows / g_.depths;
     for (size_t s = 0; s < survivors.size(); ++s) {
       int role = survivors.size() == 1 ? kRoleOnly
@@ -1078,19 +1245,27 @@ void Bench::plan_bands(int i) {
                  : s + 1 == survivors.size() ? kRoleLast
                                              : kRoleMiddle;
       for (int b = 0; b < nb; ++b) {
-        Band band;
-        band.item = i;
-        band.angle = survivors[s];
-        band.acq = it.acq[survivors[s]];
-        band.role = role;
-        band.img_row = t * g_.tile_rows + b * g_.depths;
-        band.row = p.first_row + band.img_row;
-        band.tile_band = b;
-        band.length = acqs_[band.acq].length;
-        band.last = t + 1 == tiles && s + 1 == survivors.size() && b + 1 == nb;
-        band.output = role == kRoleLast || role == kRoleOnly;
-        band.angle_end = t + 1 == tiles && b + 1 == nb;
-        bands_.push_back(band);
+        for (int h = 0; h < halves; ++h) {
+          Band band;
+          band.item = i;
+          band.angle = survivors[s];
+          band.acq = it.acq[survivors[s]];
+          band.role = role;
+          band.img_row = t * tile_rows + b * g_.depths;
+          band.row = p.first_row + band.img_row;
+          band.tile_band = b;
+          band.length = acqs_[band.acq].length;
+          band.pitch = p.pitch;
+          band.odd = h;
+          band.index = index;
+          band.last = t + 1 == tiles && s + 1 == survivors.size() && b + 1 == nb;
+          band.output = role == kRoleLast || role == kRoleOnly;
+          band.credit = band.output && h == 0;
+          band.angle_end = t + 1 == tiles && b + 1 == nb && h + 1 == halves;
+          expected_range(band);
+          bands_.push_back(band);
+        }
+        ++index;
       }
     }
   }
@@ -1173,30 +1348,59 @@ void Bench::abort_item(int i, int cause, long at) {
               cause == kRfReadErr ? "read error" : "image write error");
 }
 
-// Rows of every in-aperture tap of the band, against the landed buffer contents
+// Rows a band needs, from the contract's roundings: the lowest tap at its first row, the
+// grid end with the lower transmit delay and D = 0, the highest at its last row, the
+// other end and D = V, clipped to the acquisition
+void Bench::expected_range(Band& b) const {
+  const Item& it = items_[b.item];
+  const cbf::Derived& d = it.derived;
+  int first = b.row;
+  int last = b.row + g_.depths - 1;
+  int end = d.columns - 1;
+  int64_t tx_low = std::min(cbf::tx_q23(d, b.angle, 0, first), cbf::tx_q23(d, b.angle, end, first));
+  int64_t tx_high = std::max(cbf::tx_q23(d, b.angle, 0, last), cbf::tx_q23(d, b.angle, end, last));
+  int64_t n_low = cbf::asr(cbf::t64(cbf::base8(cbf::tx8(tx_low), it.params.t0), cbf::rx8(d, first, 0)), 6);
+  int64_t n_high = cbf::asr(
+      cbf::t64(cbf::base8(cbf::tx8(tx_high), it.params.t0), cbf::rx8(d, last, cbf::half_width(d, last))), 6);
+  int64_t low = n_low - cbf::kTapLead;
+  int64_t high = n_high + cbf::kNumTaps - 1 - cbf::kTapLead;
+  b.need_empty = low > b.length - 1 || high < 0;
+  b.need_low = int(std::clamp<int64_t>(low, 0, b.length - 1));
+  b.need_high = int(std::clamp<int64_t>(high, 0, b.length - 1));
+}
+
+// Rows of every in-aperture tap of the band (its own half at half pitch), against the
+// landed buffer contents and the row range it was prepared with
 void Bench::check_band_rows(Band& b) {
   const Item& it = items_[b.item];
   const cbf::EnsembleParams& p = it.params;
   const cbf::Derived& d = it.derived;
   const Acq& q = acqs_[b.acq];
-  int half = g_.half();
+  const int widest = 2 * d.half;
   b.need.assign(size_t(g_.buf_depth) * g_.row_beats, 0);
   int bad = 0;
+  int outside = 0;
   for (int j = 0; j < g_.depths; ++j) {
     int r = b.row + j;
-    uint32_t rx[33];
-    uint32_t w[64];
-    for (int m = 0; m <= half; ++m) rx[m] = cbf::rx8(d, r, m);
-    for (int off = -half; off < half; ++off) w[off + 32] = cbf::weight(p, d, off, r);
-    for (int c = 0; c < g_.channels; ++c) {
-      int32_t base = cbf::base8(cbf::tx8(cbf::tx_q23(d, b.angle, c, r)), p.t0);
-      for (int off = -half; off < half; ++off) {
-        int e = c + off;
-        if (e < 0 || e >= g_.channels || w[off + 32] == 0) continue;
-        int64_t n = cbf::asr(cbf::t64(base, rx[std::abs(off)]), 6);
+    uint32_t rx[cbf::kMaxOffset + 1];
+    uint32_t w[2 * cbf::kMaxOffset + 1];
+    for (int D = 0; D <= widest; ++D) rx[D] = cbf::rx8(d, r, D);
+    for (int D = -widest; D <= widest; ++D) w[D + widest] = cbf::weight(p, d, D, r);
+    for (int col = b.odd; col < d.columns; col += d.pitch ? 2 : 1) {
+      int32_t base = cbf::base8(cbf::tx8(cbf::tx_q23(d, b.angle, col, r)), p.t0);
+      int centre = d.pitch ? col / 2 : col;
+      for (int e = std::max(0, centre - d.half - 1); e <= std::min(g_.channels - 1, centre + d.half + 1); ++e) {
+        if (!cbf::in_columns(d, e, col)) continue;
+        int D = cbf::offset(d, e, col);
+        if (w[D + widest] == 0) continue;
+        int64_t n = cbf::asr(cbf::t64(base, rx[std::abs(D)]), 6);
         for (int k = 0; k < cbf::kNumTaps; ++k) {
           int64_t row = n - cbf::kTapLead + k;
           if (row < 0 || row >= q.length) continue;
+          if ((b.got_empty || row < b.got_low || row > b.got_high) && outside++ < 3) {
+            error("band row %d angle %d h %d: column %d element %d reads row %ld outside its range %d..%d%s",
+                  b.row, b.angle, b.odd, col, e, long(row), b.got_low, b.got_high, b.got_empty ? " (empty)" : "");
+          }
           int pos = int((row + b.pos_off) & (g_.buf_depth - 1));
           int beat = e / g_.beat_channels;
           size_t at = size_t(pos) * g_.row_beats + beat;
@@ -1204,8 +1408,8 @@ void Bench::check_band_rows(Band& b) {
           b.need[at] = 1;
           if (content_id_[at] != q.id || content_row_[at] != int(row)) {
             if (bad++ < 3) {
-              error("band row %d angle %d: tap row %ld channel %d at position %d holds %d/%d, not %d/%ld",
-                    b.row, b.angle, long(row), e, pos, content_id_[at], content_row_[at], q.id, long(row));
+              error("band row %d angle %d h %d: tap row %ld channel %d at position %d holds %d/%d, not %d/%ld",
+                    b.row, b.angle, b.odd, long(row), e, pos, content_id_[at], content_row_[at], q.id, long(row));
             }
           }
         }
@@ -1218,9 +1422,14 @@ void Bench::check_band_rows(Band& b) {
 
 void Bench::on_prep(const int* obs) {
   int tag = obs[kObsPrepTag];
-  // Bands of an aborted ensemble may stop at any point
+  // Bands of an aborted ensemble may stop at any point, but never between the halves of
+  // a half-pitch band
   while (next_prep_ < bands_.size() && items_[bands_[next_prep_].item].tag != tag) {
     int i = bands_[next_prep_].item;
+    if (bands_[next_prep_].odd && bands_[next_prep_ - 1].prepped) {
+      error("h = 1 of band row %d angle %d of ensemble %d not prepared behind its h = 0", bands_[next_prep_].row,
+            bands_[next_prep_].angle, i);
+    }
     if (items_[i].abort_cause == 0) {
       error("band of tag %d prepared while band %zu of ensemble %d (tag %d) is due", tag,
             next_prep_ - items_[i].first_band, i, items_[i].tag);
@@ -1243,12 +1452,40 @@ void Bench::on_prep(const int* obs) {
           obs[kObsPrepRow], obs[kObsPrepImgRow], obs[kObsPrepTileBand], obs[kObsPrepLength], obs[kObsPrepLast],
           it.bank, b.angle, b.role, b.row, b.img_row, b.tile_band, b.length, int(b.last));
   }
-  if (it.abort_cause != 0 && prep_rise_ > it.abort_cycle + kAbortReach) {
+  if (obs[kObsPrepPitch] != b.pitch || obs[kObsPrepOdd] != b.odd) {
+    error("band %zu of ensemble %d: pitch %d h %d, expected pitch %d h %d", next_prep_ - it.first_band, b.item,
+          obs[kObsPrepPitch], obs[kObsPrepOdd], b.pitch, b.odd);
+  }
+  b.got_empty = obs[kObsPrepNeedEmpty] != 0;
+  b.got_low = obs[kObsPrepNeedLow];
+  b.got_high = obs[kObsPrepNeedHigh];
+  if (b.got_empty != b.need_empty || (!b.need_empty && (b.got_low != b.need_low || b.got_high != b.need_high))) {
+    error("band row %d angle %d pitch %d h %d of ensemble %d: rows %d..%d%s, expected %d..%d%s", b.row, b.angle,
+          b.pitch, b.odd, b.item, b.got_low, b.got_high, b.got_empty ? " empty" : "", b.need_low, b.need_high,
+          b.need_empty ? " empty" : "");
+  }
+  // The h = 1 of a prepared h = 0 is prepared even after an abort
+  bool second = b.odd && bands_[next_prep_ - 1].prepped;
+  if (it.abort_cause != 0 && prep_rise_ > it.abort_cycle + kAbortReach && !second) {
     error("band of aborted ensemble %d offered %ld cycles after its abort", b.item, prep_rise_ - it.abort_cycle);
+  }
+  if (b.odd && !second) error("h = 1 of band row %d angle %d prepared without its h = 0", b.row, b.angle);
+  if (b.pitch && !b.odd && it.abort_band == b.index && it.abort_half == 0 && it.abort_cause == 0) {
+    // Abort with only h = 0 prepared: h = 1 is held back until the abort has arrived
+    abort_pending_ = b.item;
+    prep_hold_until_ = cycle_ + 40;
+  }
+  if (b.pitch && !b.odd && chance(split_prep_)) {
+    prep_hold_until_ = std::max(prep_hold_until_, cycle_ + build_cycles_ + 20);
+  }
+  if (b.odd && it.abort_band == b.index && it.abort_half == 1 && it.abort_cause == 0) {
+    // Abort with both halves prepared and neither issued
+    abort_pending_ = b.item;
+    issue_hold_until_ = cycle_ + 40;
   }
   b.pos_off = obs[kObsPrepPosOff];
   b.prepped = true;
-  prepared_.push_back({int(next_prep_), cycle_ + g_.build() + build_extra_});
+  prepared_.push_back({int(next_prep_), cycle_ + build_cycles_ + build_extra_});
   ++next_prep_;
   last_progress_ = cycle_;
 }
@@ -1264,9 +1501,31 @@ void Bench::on_issue() {
   prepared_.pop_front();
   Band& b = bands_[k];
   Item& it = items_[b.item];
+  // The halves of a band issue as a unit: h = 0 with its h = 1 prepared, then h = 1
+  if (pair_due_ >= 0 && k != pair_due_) {
+    error("band row %d angle %d h %d issued between h = 0 and h = 1 of band row %d", b.row, b.angle, b.odd,
+          bands_[pair_due_].row);
+  }
+  if (b.odd && pair_due_ != k) error("h = 1 of band row %d angle %d issued without its h = 0", b.row, b.angle);
+  pair_due_ = -1;
+  if (b.pitch && !b.odd) {
+    if (prepared_.empty() || prepared_.front().first != k + 1) {
+      error("h = 0 of band row %d angle %d issued before its h = 1 was prepared", b.row, b.angle);
+    }
+    pair_due_ = k + 1;
+    if (it.abort_band == b.index && it.abort_half == 2 && it.abort_cause == 0) {
+      // Abort between the halves' issues
+      abort_pending_ = b.item;
+      issue_hold_until_ = cycle_ + 40;
+    }
+  }
   b.issued = true;
   b.issue_cycle = cycle_;
   ++it.issued;
+  if (!b.aborted && it.abort_cause == 0) {
+    if (it.first_issue < 0) it.first_issue = cycle_;
+    it.last_issue = cycle_;
+  }
   b.aborted = it.abort_cause != 0;
   if (!b.aborted) {
     check_band_rows(b);
@@ -1277,10 +1536,11 @@ void Bench::on_issue() {
   prev_issue_ = last_issue_;
   last_issue_ = cycle_;
   read_dones_.push_back({cycle_ + g_.pairs() + 4, k});
-  if (b.output) {
+  if (b.credit) {
     if (outputs_used_ == kCredits) error("output band issued with every band buffer in use");
     ++outputs_used_;
-    long t = std::max(last_credit_time_ + 1, cycle_ + g_.pairs() + 30 + rand_int(0, drain_max_) + credit_delay_);
+    long run = (b.pitch ? 2 : 1) * g_.pairs();
+    long t = std::max(last_credit_time_ + 1, cycle_ + run + drain_base_ + rand_int(0, drain_max_) + credit_delay_);
     last_credit_time_ = t;
     credits_.push_back({t, k});
   }
@@ -1396,8 +1656,13 @@ void Bench::on_done(const int* obs) {
   for (int b = it.first_band; b < it.first_band + it.num_bands; ++b) {
     const Band& band = bands_[b];
     if (it.abort_cause == 0 && !band.issued) error("ensemble %d done without band %d", i, b - it.first_band);
-    if (band.issued && (!band.read_done || (band.output && !band.credit_back))) {
+    if (band.issued && (!band.read_done || (band.credit && !band.credit_back))) {
       error("ensemble %d done before band %d left the array", i, b - it.first_band);
+    }
+    if (band.odd && (band.prepped != bands_[b - 1].prepped || band.issued != bands_[b - 1].issued)) {
+      error("ensemble %d done with h = 0 of band row %d %s and h = 1 %s", i, band.row,
+            bands_[b - 1].issued ? "issued" : bands_[b - 1].prepped ? "prepared" : "dropped",
+            band.issued ? "issued" : band.prepped ? "prepared" : "dropped");
     }
   }
   if (it.abort_cause != 0) {
@@ -1592,7 +1857,7 @@ bool Bench::cause_condition() const {
       return !order_.empty() && credit &&
              (prepared_.empty() ? bands_pending() : prepared_.front().second > cycle_);
     case kPerfStallOut:
-      return !prepared_.empty() && bands_[size_t(prepared_.front().first)].output && !credit;
+      return !prepared_.empty() && bands_[size_t(prepared_.front().first)].credit && !credit;
     case kPerfIdle:
       if (hold_until_ > 0) {
         return hold_driven_ && cycle_ + 1 < hold_until_ && next_item_ < items_.size() &&
@@ -1662,7 +1927,8 @@ void Bench::drive(int* drv, svBitVecVal* rdata) {
   // The ready allows an issue in the cycle after it, like the delay generator's, so it
   // rises on the penultimate beat of a running band
   issue_ready_before_ = issue_ready_driven_;
-  issue_ready_driven_ = !prepared_.empty() && prepared_.front().second <= next && next + 1 >= last_issue_ + g_.pairs();
+  issue_ready_driven_ = !prepared_.empty() && prepared_.front().second <= next &&
+                        next + 1 >= last_issue_ + g_.pairs() && next >= issue_hold_until_;
   drv[kDrvIssueReady] = issue_ready_driven_;
 
   // Configuration banks: load the bank of the next two ensembles once its last user is done
@@ -1829,10 +2095,11 @@ void Bench::report_phase(int free_count) {
             kCauseMinChecked);
     }
   }
+  if (phases_[phase_] == "pitch") report_boundaries();
   if (measure_ && stats_.angles > 0) {
     std::printf("perf: %ld cycles from first issue to last band end, %.1f cycles per angle, array busy %.1f%%\n",
                 span, double(span) / double(stats_.angles), 100.0 * double(stats_.busy) / double(span));
-    if (phases_[phase_] == "perf" && double(stats_.busy) < 0.9 * double(span)) {
+    if ((phases_[phase_] == "perf" || phases_[phase_] == "perfhalf") && double(stats_.busy) < 0.9 * double(span)) {
       error("array busy below 90%% of steady-state cycles");
     }
   }
@@ -1912,13 +2179,14 @@ Bench* bench = nullptr;
 }  // namespace
 
 extern "C" int sc_init(int seed, int channels, int depths, int row_beats, int beat_channels, int tile_rows,
-                       int buf_depth, const char* test, int verbose) {
+                       int half_tile_rows, int buf_depth, const char* test, int verbose) {
   Geometry g;
   g.channels = channels;
   g.depths = depths;
   g.row_beats = row_beats;
   g.beat_channels = beat_channels;
   g.tile_rows = tile_rows;
+  g.half_tile_rows = half_tile_rows;
   g.buf_depth = buf_depth;
   bench = new Bench(seed, g, test, verbose);
   return 0;

@@ -5,7 +5,7 @@ module tb_sched;
   import cbf_pkg::*;
   import cbf_axi_pkg::*;
 
-  localparam int NUM_OBS = 44;
+  localparam int NUM_OBS = 49;
   localparam int NUM_DRV = 32;
   localparam addr_t ACQ_BASE = 40'h12_3400_0000;
 
@@ -16,6 +16,7 @@ module tb_sched;
     input int row_beats,
     input int beat_channels,
     input int tile_rows,
+    input int half_tile_rows,
     input int buf_depth,
     input string test,
     input int verbose
@@ -39,8 +40,8 @@ module tb_sched;
   // Configuration
   cfg_bank_t [1:0] cfg;
   logic [1:0] cfg_ready;
-  logic [1:0][HALF_APERTURE:1][THR_W-1:0] thr;
-  logic [1:0][HALF_APERTURE:0][DSQ_W-1:0] dsq;
+  logic [1:0][APERTURE:1][THR_W-1:0] thr;
+  logic [1:0][APERTURE:0][DSQ_W-1:0] dsq;
   slope_t [1:0][MAX_ANGLES-1:0] slope;
 
   // Descriptor engine
@@ -244,13 +245,14 @@ module tb_sched;
     bank.t0 = t0_t'(sc_cfg(b, 5, 0));
     bank.first_row = row_t'(sc_cfg(b, 6, 0));
     bank.row_count = len_t'(sc_cfg(b, 7, 0));
+    bank.pitch = pitch_e'(sc_cfg(b, 12, 0));
     return bank;
   endfunction
 
   task automatic load_tables(input int b);
-    for (int m = 1; m <= HALF_APERTURE; m++) thr[b][m] = THR_W'(sc_cfg(b, 8, m));
-    for (int m = 0; m <= HALF_APERTURE; m++) begin
-      dsq[b][m] = {(DSQ_W - 32)'(sc_cfg(b, 10, m)), 32'(sc_cfg(b, 9, m))};
+    for (int d = 1; d <= APERTURE; d++) thr[b][d] = THR_W'(sc_cfg(b, 8, d));
+    for (int d = 0; d <= APERTURE; d++) begin
+      dsq[b][d] = {(DSQ_W - 32)'(sc_cfg(b, 10, d)), 32'(sc_cfg(b, 9, d))};
     end
     for (int a = 0; a < MAX_ANGLES; a++) slope[b][a] = slope_t'(sc_cfg(b, 11, a));
   endtask
@@ -274,6 +276,7 @@ module tb_sched;
         ROW_BEATS,
         BEAT_CHANNELS,
         TILE_ROWS,
+        HALF_TILE_ROWS,
         BUF_DEPTH,
         test,
         verbose
@@ -350,6 +353,11 @@ module tb_sched;
     obs_bits[41*32+:32] = 32'(rvalid);
     obs_bits[42*32+:32] = 32'(rst_n);
     obs_bits[43*32+:32] = 32'(ticket_valid);
+    obs_bits[44*32+:32] = 32'(prep_band.pitch);
+    obs_bits[45*32+:32] = 32'(prep_band.odd);
+    obs_bits[46*32+:32] = 32'(prep_band.need_low);
+    obs_bits[47*32+:32] = 32'(prep_band.need_high);
+    obs_bits[48*32+:32] = 32'(prep_band.need_empty);
     wr_bits = '0;
     for (int c = 0; c < BEAT_CHANNELS; c++) wr_bits[16*c+:16] = 16'(signed'(wr_data[c]));
   end
