@@ -1,11 +1,11 @@
 // Band table builder
 
 // A band accepted on i_start first walks its rows, one per cycle, to get r^2, the
-// aperture half-width M and the window index base (2 M + 1) RECIP[M] of each row,
-// while one shared multiply-add forms the transmit seeds. The feed phase then steps
-// |d| from 0 to HALF_APERTURE with every row in lockstep. The weights of +|d| and -|d|
-// are written in the next cycle, and the receive delay of |d| SQRT_LATENCY + 1 cycles
-// after its weights.
+// half-width V and the window index ramps of each row, while one shared multiply-add
+// forms the transmit seeds. The feed phase then steps s from 0 to HALF_APERTURE with
+// every row in lockstep, for the offsets D = +-(2 s + h) in half pitches, h being the
+// band's half. The weights of +D and -D are written in the next cycle, and the receive
+// delay of |D| SQRT_LATENCY + 1 cycles after its weights.
 
 module cbf_delay_build
   import cbf_pkg::*;
@@ -18,29 +18,31 @@ module cbf_delay_build
     // Cosines, sines, time zero and window are read here, the rest by other units
     input cfg_bank_t [1:0] i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [1:0][HALF_APERTURE:1][THR_W-1:0] i_thr,
-    input logic [1:0][HALF_APERTURE:0][DSQ_W-1:0] i_dsq,
+    input logic [1:0][APERTURE:1][THR_W-1:0] i_thr,
+    input logic [1:0][APERTURE:0][DSQ_W-1:0] i_dsq,
     input slope_t [1:0][MAX_ANGLES-1:0] i_slope,
 
     // Band to build
     input  logic  i_start,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the bank, angle and row of the band shape its table
+    // Only the bank, angle, row, pitch and half of the band shape its table
     input  band_t i_band,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic  i_buf,
     output logic  o_idle,
 
-    // Window weights of +|d| and -|d|
+    // Window weights of +D and -D
     output logic o_weight_valid,
     output logic o_weight_buf,
+    output logic o_weight_odd,
     output half_t o_weight_m,
     output apod_t [NUM_DEPTHS-1:0] o_weight_pos,
     output apod_t [NUM_DEPTHS-1:0] o_weight_neg,
 
-    // Receive delays of |d|
+    // Receive delays of |D|
     output logic o_rx_valid,
     output logic o_rx_buf,
+    output logic o_rx_odd,
     output half_t o_rx_m,
     output logic o_rx_last,
     output rx_t [NUM_DEPTHS-1:0] o_rx,
@@ -49,7 +51,10 @@ module cbf_delay_build
     output logic o_rx_last_soon,
     output logic o_rx_soon_buf,
 
-    // Transmit seeds
+    // Transmit step per beat and seeds
+    output logic o_step_valid,
+    output logic o_step_buf,
+    output slope_t o_step,
     output logic o_seed_valid,
     output logic o_seed_buf,
     output logic [DEPTH_W-1:0] o_seed_depth,
@@ -74,12 +79,17 @@ module cbf_delay_build
   localparam int SEED_END = SEED_STEP + 2 * NUM_DEPTHS;
   localparam int SQRT_LATENCY = RXSQ_W / 2 + 2;
 
-  // X = (r^2 << 14) + DSQ[|d|]
+  // X = (r^2 << 14) + DSQ[|D|]
   localparam int RSQ_W = 2 * ROW_W;
   localparam int RSQ_SHIFT = RXSQ_FRAC - 2;
 
-  // Window index base and step
+  // Window index (D + V + 1) RECIP[V], with RECIP[V] = 2^21 / (V + 1)
   localparam int STEP_RECIP_W = RECIP_W - 1;
+  localparam int FACTOR_W = HWIDTH_W + 1;
+  localparam int RECIP_SCALE = (WINDOW_TAPS / 2) * (2 ** RECIP_FRAC);
+  localparam int FEED_W = (HALF_W + 1 > HWIDTH_W) ? HALF_W + 1 : HWIDTH_W;
+
+  typedef logic [HWIDTH_W-1:0] width_t;
 
   typedef enum logic [1:0] {
     MAC_COL_LOW,
@@ -104,49 +114,27 @@ module cbf_delay_build
     logic  valid;
     logic  buffer;
     logic  last;
+    logic  odd;
     half_t m;
   } feed_tag_t;
 
-  // Window index table, floor(2^21 / (2 m + 1))
-  function automatic logic [RECIP_W-1:0] recip(input half_t m);
-    logic [RECIP_W-1:0] value;
-    case (6'(m))
-      6'd0: value = 22'd2097152;
-      6'd1: value = 22'd699050;
-      6'd2: value = 22'd419430;
-      6'd3: value = 22'd299593;
-      6'd4: value = 22'd233016;
-      6'd5: value = 22'd190650;
-      6'd6: value = 22'd161319;
-      6'd7: value = 22'd139810;
-      6'd8: value = 22'd123361;
-      6'd9: value = 22'd110376;
-      6'd10: value = 22'd99864;
-      6'd11: value = 22'd91180;
-      6'd12: value = 22'd83886;
-      6'd13: value = 22'd77672;
-      6'd14: value = 22'd72315;
-      6'd15: value = 22'd67650;
-      6'd16: value = 22'd63550;
-      6'd17: value = 22'd59918;
-      6'd18: value = 22'd56679;
-      6'd19: value = 22'd53773;
-      6'd20: value = 22'd51150;
-      6'd21: value = 22'd48770;
-      6'd22: value = 22'd46603;
-      6'd23: value = 22'd44620;
-      6'd24: value = 22'd42799;
-      6'd25: value = 22'd41120;
-      6'd26: value = 22'd39568;
-      6'd27: value = 22'd38130;
-      6'd28: value = 22'd36792;
-      6'd29: value = 22'd35544;
-      6'd30: value = 22'd34379;
-      6'd31: value = 22'd33288;
-      6'd32: value = 22'd32263;
-      default: value = '0;
-    endcase
-    return value;
+  // RECIP[V]: the quotient is rounded down for even V and up for odd V
+  function automatic logic [RECIP_W-1:0] recip_entry(input int v);
+    return RECIP_W'((v % 2 == 0) ? RECIP_SCALE / (v + 1) : (RECIP_SCALE + v) / (v + 1));
+  endfunction
+
+  // Grid column of the low or high column in beat 0, less the reference column
+  function automatic logic signed [MAC_A_W-1:0] column_lead(
+      input logic half, input logic odd, input logic negative_sine, input logic high);
+    int column;
+    int reference;
+    column = high ? NUM_PAIRS : 0;
+    reference = negative_sine ? NUM_CHANNELS - 1 : 0;
+    if (half) begin
+      column = 2 * column + int'(odd);
+      reference = 2 * reference;
+    end
+    return MAC_A_W'(column - reference);
   endfunction
 
   // Sequencer
@@ -158,13 +146,17 @@ module cbf_delay_build
   logic bank_r;
   logic [ANGLE_W-1:0] angle_r;
   row_t first_row_r;
+  logic half_r;
+  logic odd_r;
   logic buffer_r;
 
   // Band operands
   trig_t cos_r;
   slope_t slope_r;
-  logic cref_high_r;
+  logic signed [MAC_A_W-1:0] lead_low_r;
+  logic signed [MAC_A_W-1:0] lead_high_r;
   logic signed [TXA_W-1:0] zero_r;
+  logic cref_high;
 
   // Shared multiply-add
   mac_tag_t mac_operand_tag;
@@ -190,21 +182,28 @@ module cbf_delay_build
   // Row set-up
   row_tag_t row_tag_r;
   row_tag_t compare_tag_r;
-  row_tag_t half_tag_r;
+  row_tag_t width_tag_r;
   row_tag_t recip_tag_r;
   logic [DEPTH_W-1:0] row_offset;
   row_t row_r;
-  logic [HALF_APERTURE:1] compare_r;
+  logic [APERTURE:1] compare_r;
   logic [RSQ_W-1:0] row_square_r;
-  logic [HALF_APERTURE:1] compare_edge;
-  half_t half_width;
-  half_t half_count_r;
-  half_t recip_half_r;
+  logic [APERTURE:1] compare_edge;
+  width_t count;
+  width_t half_width;
+  width_t half_width_r;
+  logic [APERTURE:0][RECIP_W-1:0] recip_table;
+  logic [RECIP_W-1:0] recip_value;
+  logic single_pair;
+  width_t recip_width_r;
   logic [RECIP_W-1:0] recip_r;
+  logic [STEP_RECIP_W-1:0] recip_step_r;
+  logic [FACTOR_W-1:0] pos_factor_r;
+  logic [FACTOR_W-1:0] neg_factor_r;
 
   // Per-row state
   logic [NUM_DEPTHS-1:0][RSQ_W-1:0] rsq_r;
-  half_t [NUM_DEPTHS-1:0] half_r;
+  width_t [NUM_DEPTHS-1:0] width_r;
   logic [NUM_DEPTHS-1:0][STEP_RECIP_W-1:0] index_step_r;
   logic [NUM_DEPTHS-1:0][RECIP_W-1:0] index_pos_r;
   logic [NUM_DEPTHS-1:0][RECIP_W-1:0] index_neg_r;
@@ -214,6 +213,7 @@ module cbf_delay_build
   feed_tag_t weight_tag_r;
   feed_tag_t x_tag_r;
   feed_tag_t [SQRT_LATENCY-1:0] rx_tag_r;
+  logic [FEED_W-1:0] feed_offset;
   apod_t [NUM_DEPTHS-1:0] weight_pos_r;
   apod_t [NUM_DEPTHS-1:0] weight_neg_r;
   logic [DSQ_W-1:0] dsq_next;
@@ -249,19 +249,29 @@ module cbf_delay_build
       bank_r <= i_band.bank;
       angle_r <= i_band.angle;
       first_row_r <= i_band.row;
+      half_r <= i_band.pitch == PITCH_HALF;
+      odd_r <= i_band.odd;
       buffer_r <= i_buf;
     end
   end
 
   // Band operands
+  assign cref_high = i_cfg[bank_r].angle[angle_r].sin[TRIG_W-1];
+
   always_ff @(posedge i_clk) begin
     if (busy_r && step_r == '0) begin
       cos_r <= i_cfg[bank_r].angle[angle_r].cos;
       slope_r <= i_slope[bank_r][angle_r];
-      cref_high_r <= i_cfg[bank_r].angle[angle_r].sin[TRIG_W-1];
+      lead_low_r <= column_lead(half_r, odd_r, cref_high, 1'b0);
+      lead_high_r <= column_lead(half_r, odd_r, cref_high, 1'b1);
       zero_r <= {BASE_W'(BASE_ROUND) - BASE_W'(i_cfg[bank_r].t0), TXA_SHIFT'(2 ** (TXA_SHIFT - 1))};
     end
   end
+
+  // Beat step: S per grid column, two columns per beat at half pitch
+  assign o_step_valid = busy_r && step_r == STEP_W'(1);
+  assign o_step_buf = buffer_r;
+  assign o_step = half_r ? slope_r <<< 1 : slope_r;
 
   // Multiply-add schedule: the seed offsets of the low and high columns, then r C plus
   // each offset for every row
@@ -311,12 +321,12 @@ module cbf_delay_build
   always_ff @(posedge i_clk) begin
     case (mac_operand_tag.kind)
       MAC_COL_LOW: begin
-        mac_a_r   <= cref_high_r ? -MAC_A_W'(NUM_CHANNELS - 1) : '0;
+        mac_a_r   <= lead_low_r;
         mac_b_r   <= slope_r;
         mac_add_r <= zero_r;
       end
       MAC_COL_HIGH: begin
-        mac_a_r   <= cref_high_r ? MAC_A_W'(NUM_PAIRS - NUM_CHANNELS + 1) : MAC_A_W'(NUM_PAIRS);
+        mac_a_r   <= lead_high_r;
         mac_b_r   <= slope_r;
         mac_add_r <= zero_r;
       end
@@ -361,7 +371,7 @@ module cbf_delay_build
     if (!i_rst_n) begin
       row_tag_r <= '0;
       compare_tag_r <= '0;
-      half_tag_r <= '0;
+      width_tag_r <= '0;
       recip_tag_r <= '0;
     end else begin
       row_tag_r <= '{
@@ -369,8 +379,8 @@ module cbf_delay_build
           depth: row_offset
       };
       compare_tag_r <= row_tag_r;
-      half_tag_r <= compare_tag_r;
-      recip_tag_r <= half_tag_r;
+      width_tag_r <= compare_tag_r;
+      recip_tag_r <= width_tag_r;
     end
   end
 
@@ -382,28 +392,65 @@ module cbf_delay_build
 
   // Aperture compares and r^2
   always_ff @(posedge i_clk) begin
-    for (int m = 1; m <= HALF_APERTURE; m++) begin
-      compare_r[m] <= THR_W'(row_r) >= i_thr[bank_r][m];
+    for (int d = 1; d <= APERTURE; d++) begin
+      compare_r[d] <= THR_W'(row_r) >= i_thr[bank_r][d];
     end
     row_square_r <= row_r * row_r;
   end
 
-  // Half-width M
-  // THR never falls as m grows, so the compares met are 1 .. M and M is the position
-  // of the last 1. We encode that edge with one OR per bit instead of counting.
+  // Aperture count W and half-width V
+  // THR never falls as D grows, so the compares met are 1 .. W and W is the position
+  // of the last 1. We encode that edge with one OR per bit instead of counting. A row
+  // that meets no threshold keeps V = 1 at half pitch, where W = 0 is !compare_r[1].
   assign compare_edge = compare_r & ~(compare_r >> 1);
 
   always_comb begin
-    half_width = '0;
-    for (int m = 1; m <= HALF_APERTURE; m++) begin
-      half_width |= compare_edge[m] ? half_t'(m) : '0;
+    count = '0;
+    for (int d = 1; d <= APERTURE; d++) begin
+      count |= compare_edge[d] ? width_t'(d) : '0;
+    end
+    if (half_r) begin
+      half_width = {count[HWIDTH_W-1:1], count[0] | !compare_r[1]};
+    end else begin
+      half_width = {count[HWIDTH_W-1:1], 1'b0};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    half_count_r <= half_width;
-    recip_half_r <= half_count_r;
-    recip_r <= recip(half_count_r);
+    half_width_r <= half_width;
+  end
+
+  // Reciprocal and the index factors of the first +D and -D
+  // At half pitch V = 1 gives every element the window's centre, index 32, which the
+  // factor 1 and the reciprocal 2^21 produce with a zero step.
+  for (genvar v = 0; v <= APERTURE; v++) begin : g_recip
+    assign recip_table[v] = recip_entry(v);
+  end
+
+  always_comb begin
+    recip_value = '0;
+    for (int v = 0; v <= APERTURE; v++) begin
+      if (half_width_r == width_t'(v)) begin
+        recip_value = recip_table[v];
+      end
+    end
+  end
+
+  assign single_pair = half_r && half_width_r == width_t'(1);
+
+  always_ff @(posedge i_clk) begin
+    recip_width_r <= half_width_r;
+    if (single_pair) begin
+      recip_r <= RECIP_W'(RECIP_SCALE);
+      recip_step_r <= '0;
+      pos_factor_r <= FACTOR_W'(1);
+      neg_factor_r <= FACTOR_W'(1);
+    end else begin
+      recip_r <= recip_value;
+      recip_step_r <= recip_value[STEP_RECIP_W-1:0];
+      pos_factor_r <= FACTOR_W'(half_width_r) + FACTOR_W'(1) + FACTOR_W'(odd_r);
+      neg_factor_r <= FACTOR_W'(half_width_r) + FACTOR_W'(!odd_r);
+    end
   end
 
   // Per-row state, then the window index steps during the feed
@@ -412,16 +459,16 @@ module cbf_delay_build
       rsq_r[compare_tag_r.depth] <= row_square_r;
     end
     if (recip_tag_r.valid) begin
-      half_r[recip_tag_r.depth] <= recip_half_r;
+      width_r[recip_tag_r.depth] <= recip_width_r;
     end
   end
 
   for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_index
     always_ff @(posedge i_clk) begin
       if (recip_tag_r.valid && recip_tag_r.depth == DEPTH_W'(j)) begin
-        index_pos_r[j]  <= RECIP_W'({recip_half_r, 1'b1}) * recip_r;
-        index_neg_r[j]  <= RECIP_W'({recip_half_r, 1'b1}) * recip_r;
-        index_step_r[j] <= recip_r[STEP_RECIP_W-1:0];
+        index_pos_r[j]  <= pos_factor_r * recip_r;
+        index_neg_r[j]  <= neg_factor_r * recip_r;
+        index_step_r[j] <= recip_step_r;
       end else if (feed) begin
         index_pos_r[j] <= index_pos_r[j] + {index_step_r[j], 1'b0};
         index_neg_r[j] <= index_neg_r[j] - {index_step_r[j], 1'b0};
@@ -430,7 +477,7 @@ module cbf_delay_build
   end
 
   // Feed tags
-  assign feed_tag = '{valid: feed, buffer: buffer_r, last: feed_last, m: feed_m_r};
+  assign feed_tag = '{valid: feed, buffer: buffer_r, last: feed_last, odd: odd_r, m: feed_m_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -444,10 +491,12 @@ module cbf_delay_build
     end
   end
 
-  // Window weights inside the aperture
+  // Window weights inside the aperture, |D| = 2 s + h <= V
+  assign feed_offset = {feed_m_r, odd_r};
+
   for (genvar j = 0; j < NUM_DEPTHS; j++) begin : g_weight
     always_ff @(posedge i_clk) begin
-      if (feed_m_r <= half_r[j]) begin
+      if (feed_offset <= FEED_W'(width_r[j])) begin
         weight_pos_r[j] <= i_cfg[bank_r].window[index_pos_r[j][RECIP_W-1-:WINDOW_IDX_W]];
         weight_neg_r[j] <= i_cfg[bank_r].window[index_neg_r[j][RECIP_W-1-:WINDOW_IDX_W]];
       end else begin
@@ -459,17 +508,18 @@ module cbf_delay_build
 
   assign o_weight_valid = weight_tag_r.valid;
   assign o_weight_buf = weight_tag_r.buffer;
+  assign o_weight_odd = weight_tag_r.odd;
   assign o_weight_m = weight_tag_r.m;
   assign o_weight_pos = weight_pos_r;
   assign o_weight_neg = weight_neg_r;
 
   // Square root operands
-  // The feed index never passes HALF_APERTURE, so the read stays inside the table
+  // The last step of an odd half reads past the table and writes nothing
   always_comb begin
     dsq_next = '0;
-    for (int m = 0; m <= HALF_APERTURE; m++) begin
-      if (feed_m_r == half_t'(m)) begin
-        dsq_next = i_dsq[bank_r][m];
+    for (int d = 0; d <= APERTURE; d++) begin
+      if (feed_offset == FEED_W'(d)) begin
+        dsq_next = i_dsq[bank_r][d];
       end
     end
   end
@@ -501,6 +551,7 @@ module cbf_delay_build
 
   assign o_rx_valid = rx_tag_r[SQRT_LATENCY-1].valid;
   assign o_rx_buf = rx_tag_r[SQRT_LATENCY-1].buffer;
+  assign o_rx_odd = rx_tag_r[SQRT_LATENCY-1].odd;
   assign o_rx_m = rx_tag_r[SQRT_LATENCY-1].m;
   assign o_rx_last = rx_tag_r[SQRT_LATENCY-1].last;
   assign o_rx_last_soon = rx_tag_r[SQRT_LATENCY-2].last;
@@ -508,10 +559,13 @@ module cbf_delay_build
 
   assign o_idle = !busy_r;
 
-  // Operand widths of the square root add
+  // Operand widths of the square root add and the window index
   if (RSQ_W > STAGE_ADD_W || DSQ_W - RSQ_SHIFT > RSQ_W ||
       RSQ_W + 1 > RXSQ_W - RSQ_SHIFT) begin : g_bad_operand
     $error("cbf_delay_build: the square root operand takes more than one STAGE_ADD_W add");
+  end
+  if (RECIP_SCALE >= 2 ** RECIP_W || 2 ** FACTOR_W <= APERTURE + 2) begin : g_bad_index
+    $error("cbf_delay_build: the window index factors do not fit");
   end
 
   // A band starts only when the builder is idle
@@ -520,6 +574,10 @@ module cbf_delay_build
   // Rows of the band stay inside the acquisition range
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_start |-> (int'(i_band.row) + NUM_DEPTHS <= MAX_SAMPLES));
+
+  // Only a half-pitch band has an odd half
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start && i_band.odd |-> i_band.pitch == PITCH_HALF);
 
   // Seeds are formed while the band is set up
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -536,5 +594,9 @@ module cbf_delay_build
   // The compares of a row form a thermometer code, so its edge gives the count
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    compare_tag_r.valid |-> ((compare_r >> 1) & ~compare_r) == '0);
+
+  // The half-width never exceeds the table
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   width_tag_r.valid |-> half_width_r <= width_t'(APERTURE));
 
 endmodule

@@ -7,7 +7,8 @@
 // transmit delays come from split accumulators seeded from the same buffer. The first
 // beat appears two cycles after i_issue. Both readies come from registers. A band that
 // cannot start its build at once waits in a one-entry hold, and the issue ready runs a
-// cycle ahead, because the scheduler registers its issue.
+// cycle ahead, because the scheduler registers its issue. The two halves of a
+// half-pitch band are prepared and issued as two bands, h = 1 right behind h = 0.
 
 module cbf_delay_gen
   import cbf_pkg::*;
@@ -36,9 +37,9 @@ module cbf_delay_gen
     output dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0] o_ring,
 
     // Derived tables, shared with the scheduler's row ranges
-    output logic   [1:0][HALF_APERTURE:1][THR_W-1:0] o_thr,
-    output logic   [1:0][HALF_APERTURE:0][DSQ_W-1:0] o_dsq,
-    output slope_t [1:0][ MAX_ANGLES-1:0]            o_slope
+    output logic   [1:0][    APERTURE:1][THR_W-1:0] o_thr,
+    output logic   [1:0][    APERTURE:0][DSQ_W-1:0] o_dsq,
+    output slope_t [1:0][MAX_ANGLES-1:0]            o_slope
 );
 
   // Cycles from a band's acceptance to its first table write, and the cycles after
@@ -51,9 +52,18 @@ module cbf_delay_gen
   // Ring positions per copy of the ring controls
   localparam int RING_GROUPS = (APERTURE + GROUP_CHANNELS - 1) / GROUP_CHANNELS;
 
+  // Band second is the h = 1 of the half-pitch band whose h = 0 is first
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic second_half(input band_t first, input band_t second);
+    return first.pitch == PITCH_HALF && second.pitch == PITCH_HALF && !first.odd && second.odd &&
+        first.bank == second.bank && first.tag == second.tag && first.angle == second.angle &&
+        first.row == second.row;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Derived tables
-  logic [1:0][HALF_APERTURE:1][THR_W-1:0] thr;
-  logic [1:0][HALF_APERTURE:0][DSQ_W-1:0] dsq;
+  logic [1:0][APERTURE:1][THR_W-1:0] thr;
+  logic [1:0][APERTURE:0][DSQ_W-1:0] dsq;
   slope_t [1:0][MAX_ANGLES-1:0] slope;
 
   assign o_thr   = thr;
@@ -84,20 +94,30 @@ module cbf_delay_gen
   logic issue_ready_r;
   logic issue_ready_nxt;
   logic issue_legal;
+  logic last_prep_valid_r;
+  logic issue_first_half;
+  logic other_buffer_taken;
+  logic second_half_running;
+  logic second_half_held;
 
   // Builder outputs
   logic weight_valid;
   logic weight_buf;
+  logic weight_odd;
   half_t weight_m;
   apod_t [NUM_DEPTHS-1:0] weight_pos;
   apod_t [NUM_DEPTHS-1:0] weight_neg;
   logic rx_valid;
   logic rx_buf;
+  logic rx_odd;
   half_t rx_m;
   logic rx_last;
   logic rx_last_soon;
   logic rx_soon_buf;
   rx_t [NUM_DEPTHS-1:0] rx;
+  logic step_valid;
+  logic step_buf;
+  slope_t step;
   logic seed_valid;
   logic seed_buf;
   logic [DEPTH_W-1:0] seed_depth;
@@ -113,7 +133,6 @@ module cbf_delay_gen
   logic out_buf_r;
   logic [RING_GROUPS-1:0][1:0] rotate;
   logic [RING_GROUPS-1:0] ring_buf;
-  slope_t issue_slope;
 
   // Per-bank tables
   cbf_delay_setup u_setup (
@@ -249,16 +268,21 @@ module cbf_delay_gen
       .o_idle        (build_idle),
       .o_weight_valid(weight_valid),
       .o_weight_buf  (weight_buf),
+      .o_weight_odd  (weight_odd),
       .o_weight_m    (weight_m),
       .o_weight_pos  (weight_pos),
       .o_weight_neg  (weight_neg),
       .o_rx_valid    (rx_valid),
       .o_rx_buf      (rx_buf),
+      .o_rx_odd      (rx_odd),
       .o_rx_m        (rx_m),
       .o_rx_last     (rx_last),
       .o_rx_last_soon(rx_last_soon),
       .o_rx_soon_buf (rx_soon_buf),
       .o_rx          (rx),
+      .o_step_valid  (step_valid),
+      .o_step_buf    (step_buf),
+      .o_step        (step),
       .o_seed_valid  (seed_valid),
       .o_seed_buf    (seed_buf),
       .o_seed_depth  (seed_depth),
@@ -334,11 +358,13 @@ module cbf_delay_gen
       .i_rst_n       (i_rst_n),
       .i_weight_valid(weight_valid),
       .i_weight_buf  (weight_buf),
+      .i_weight_odd  (weight_odd),
       .i_weight_m    (weight_m),
       .i_weight_pos  (weight_pos),
       .i_weight_neg  (weight_neg),
       .i_rx_valid    (rx_valid),
       .i_rx_buf      (rx_buf),
+      .i_rx_odd      (rx_odd),
       .i_rx_m        (rx_m),
       .i_rx          (rx),
       .i_rotate      (rotate),
@@ -347,22 +373,39 @@ module cbf_delay_gen
   );
 
   // Transmit delays
-  assign issue_slope = slope[band_r[issue_buf_r].bank][band_r[issue_buf_r].angle];
-
   cbf_delay_tx u_tx (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_seed_valid (seed_valid),
-      .i_seed_buf   (seed_buf),
-      .i_seed_depth (seed_depth),
-      .i_seed_col   (seed_col),
-      .i_seed       (seed),
-      .i_issue      (i_issue),
-      .i_issue_buf  (issue_buf_r),
-      .i_issue_slope(issue_slope),
-      .i_beat_valid (beat_valid_r),
-      .o_base       (o_base)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_step_valid(step_valid),
+      .i_step_buf  (step_buf),
+      .i_step      (step),
+      .i_seed_valid(seed_valid),
+      .i_seed_buf  (seed_buf),
+      .i_seed_depth(seed_depth),
+      .i_seed_col  (seed_col),
+      .i_seed      (seed),
+      .i_issue     (i_issue),
+      .i_issue_buf (issue_buf_r),
+      .i_beat_valid(beat_valid_r),
+      .o_base      (o_base)
   );
+
+  // The hold register keeps the last band taken, for the order of the halves
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_prep_valid_r <= 1'b0;
+    end else if (prep_take) begin
+      last_prep_valid_r <= 1'b1;
+    end
+  end
+
+  // An issued h = 0 finds its h = 1 taken already, in the other buffer or the hold
+  assign issue_first_half = band_r[issue_buf_r].pitch == PITCH_HALF && !band_r[issue_buf_r].odd;
+  assign other_buffer_taken = filling_r[!issue_buf_r] || full_r[!issue_buf_r];
+  assign second_half_running = other_buffer_taken && second_half(
+      band_r[issue_buf_r], band_r[!issue_buf_r]
+  );
+  assign second_half_held = hold_valid_r && second_half(band_r[issue_buf_r], hold_band_r);
 
   // Banks in use by a band held here
   always_comb begin
@@ -381,6 +424,17 @@ module cbf_delay_gen
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> issue_legal);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> $past(o_issue_ready));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |=> !i_issue);
+
+  // The halves of a half-pitch band are prepared back to back, h = 0 first, and h = 0
+  // is issued only once its h = 1 is taken
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   prep_take && last_prep_valid_r && hold_band_r.pitch == PITCH_HALF &&
+                   !hold_band_r.odd |-> second_half(hold_band_r, i_prep_band));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   prep_take && i_prep_band.odd |->
+                   last_prep_valid_r && second_half(hold_band_r, i_prep_band));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_issue && issue_first_half |-> second_half_running || second_half_held);
 
   // A prepared band waits until accepted
   assign prep_stall = i_prep_valid && !o_prep_ready;

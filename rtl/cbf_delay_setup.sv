@@ -1,10 +1,11 @@
 // Derived delay tables of the configuration banks
 
-// A load of bank b queues it; the sequencer then walks index i over the aperture
-// thresholds THR[i], squared offsets DSQ[i] and slopes S of angle i, one index per
-// cycle through a four-stage pipeline with one multiply or one add per stage. The bank
-// is ready once its last index is written, unless it was loaded again meanwhile, in
-// which case it runs again.
+// A load of bank b queues it. The sequencer then walks index i, one per cycle, and two
+// lanes derive the threshold THR[D] and the square DSQ[D] of the even and the odd
+// half-pitch offset D = 2 i and 2 i + 1, while the slope S of angle i is rounded for the
+// bank's pitch. The pipeline holds one multiply or one add per stage. The bank is ready
+// once its last index is written, unless it was loaded again meanwhile, in which case it
+// runs again.
 
 module cbf_delay_setup
   import cbf_pkg::*;
@@ -14,44 +15,50 @@ module cbf_delay_setup
 
     // Configuration
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the scale, F-number and sines are read here
+    // Only the scale, F-number, sines and pitch are read here
     input  cfg_bank_t [1:0] i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [1:0] i_cfg_load,
     output logic      [1:0] o_cfg_ready,
 
     // Derived tables
-    output logic   [1:0][HALF_APERTURE:1][THR_W-1:0] o_thr,
-    output logic   [1:0][HALF_APERTURE:0][DSQ_W-1:0] o_dsq,
-    output slope_t [1:0][ MAX_ANGLES-1:0]            o_slope
+    output logic   [1:0][    APERTURE:1][THR_W-1:0] o_thr,
+    output logic   [1:0][    APERTURE:0][DSQ_W-1:0] o_dsq,
+    output slope_t [1:0][MAX_ANGLES-1:0]            o_slope
 );
 
+  localparam int LANES = 2;
   localparam int ITERATIONS = (HALF_APERTURE + 1 > MAX_ANGLES) ? HALF_APERTURE + 1 : MAX_ANGLES;
   localparam int INDEX_W = $clog2(ITERATIONS);
+  localparam int D_W = INDEX_W + 1;
+  localparam int D_MAX_W = $clog2(APERTURE + 1);
+  localparam int ADD_W = STAGE_ADD_W;
 
-  // m k, its square and m k F: m is at most HALF_APERTURE
-  localparam int MK_W = $clog2(HALF_APERTURE * (2 ** SCALE_W - 1) + 1);
-  localparam int MKSQ_W = 2 * MK_W;
-  localparam int MKF_W = MK_W + FNUM_W;
-  localparam int DSQ_CALC_W = MKSQ_W - 8;
-  localparam int DSQ_LO_W = 24;
-  localparam int DSQ_HI_W = DSQ_CALC_W - DSQ_LO_W;
+  // D k with D at most APERTURE, split into bytes for the square
+  localparam int DK_W = $clog2(APERTURE * (2 ** SCALE_W - 1) + 1);
+  localparam int BYTE_W = 8;
+  localparam int TOP_BYTE_W = DK_W - 2 * BYTE_W;
+  localparam int PART_W = DK_W + BYTE_W;
+  localparam int TOP_PART_W = DK_W + TOP_BYTE_W;
+  localparam int COPIES = 4;
 
-  // (m k)^2 = (m k)(m k)_high 2^MK_LO_W + (m k)(m k)_low, two narrow products
-  localparam int MK_LO_W = (MK_W + 1) / 2;
-  localparam int MK_HI_W = MK_W - MK_LO_W;
-  localparam int MKSQ_LO_W = MK_W + MK_LO_W;
-  localparam int MKSQ_HI_W = MK_W + MK_HI_W;
-  localparam int DSQ_HIGH_SHIFT = MK_LO_W - 8;
+  // T = ((D k)^2 >> 8) + 2 = (P0 >> 8) + P1 + (P2 << 8) + 2 and DSQ = T >> 2, with
+  // the square's byte products Pn = D k (D k)[8n +: 8]
+  localparam int T_W = 2 * DK_W - BYTE_W;
+  localparam int T_HIGH_W = T_W - ADD_W;
+  localparam int PART_HIGH_W = PART_W - ADD_W;
+  localparam int TOP_LOW_W = ADD_W - BYTE_W;
+  localparam int DSQ_CALC_W = T_W - 2;
 
-  // THR = min(ceil(m 4 F k / 2^16), 4096) = min(ceil(m k F / 2^14), 4096)
-  localparam int THR_SHIFT = 14;
-  localparam int THR_RAW_W = MKF_W - THR_SHIFT + 1;
+  // THR = min(ceil(D 4 F k / 2^17), 4096) = min(ceil(D k F / 2^15), 4096)
+  localparam int DKF_W = DK_W + FNUM_W;
+  localparam int THR_SHIFT = 15;
+  localparam int THR_RAW_W = DKF_W - THR_SHIFT + 1;
   localparam int THR_MAX = MAX_SAMPLES;
 
-  // S = (k sin + 2^10) >>> 11
+  // S = (k sin + 2^10) >>> 11 at full pitch, (k sin + 2^11) >>> 12 at half pitch
   localparam int SLOPE_SHIFT = 11;
-  localparam int SLOPE_LO_W = 24;
+  localparam int SLOPE_LO_W = ADD_W;
   localparam int SLOPE_HI_W = SLOPE_W - SLOPE_LO_W;
 
   // k sin = k sin_high 2^SIN_LO_W + k sin_low, with the low half of the sine unsigned
@@ -59,7 +66,15 @@ module cbf_delay_setup
   localparam int SIN_HI_W = TRIG_W - SIN_LO_W;
   localparam int KSIN_LO_W = SCALE_W + SIN_LO_W;
   localparam int KSIN_HI_W = SCALE_W + 1 + SIN_HI_W;
-  localparam int SLOPE_HIGH_SHIFT = SIN_LO_W - SLOPE_SHIFT;
+  localparam int FULL_HIGH_SHIFT = SIN_LO_W - SLOPE_SHIFT;
+
+  // Pipeline tags
+  typedef struct packed {
+    logic valid;
+    logic last;
+    logic bank;
+    logic [INDEX_W-1:0] index;
+  } tag_t;
 
   // Sequencer
   logic [1:0] pending_r;
@@ -71,60 +86,50 @@ module cbf_delay_setup
   logic start_bank;
   logic feed_last;
 
-  // Pipeline tags
-  typedef struct packed {
-    logic valid;
-    logic last;
-    logic bank;
-    logic [INDEX_W-1:0] index;
-  } tag_t;
-
   tag_t operand_tag_r;
+  tag_t scale_tag_r;
   tag_t product_tag_r;
-  tag_t square_tag_r;
-  tag_t round_tag_r;
+  tag_t sum_tag_r;
+  tag_t carry_tag_r;
 
-  // Datapath
+  // Shared operands and the slope
   scale_t operand_k_r;
   fnum_t operand_fnum_r;
   trig_t operand_sin_r;
-  logic [MK_W-1:0] mk_r;
+  pitch_e operand_pitch_r;
+  fnum_t scale_fnum_r;
+  pitch_e scale_pitch_r;
   // Bits below the slope rounding bit do not reach the result
   /* verilator lint_off UNUSEDSIGNAL */
   logic [KSIN_LO_W-1:0] ksin_lo_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [KSIN_HI_W-1:0] ksin_hi_r;
-  // Bits below the DSQ rounding bit do not reach the result
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MKSQ_LO_W-1:0] mksq_lo_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [MKSQ_HI_W-1:0] mksq_hi_r;
-  logic [MKF_W-1:0] mkf_r;
+  logic [SLOPE_W-1:0] ksin_high_part;
+  logic [SLOPE_LO_W-1:0] ksin_low_part;
+  logic slope_round;
+  logic [SLOPE_LO_W:0] slope_lo_sum;
   logic [SLOPE_LO_W-1:0] slope_lo_r;
   logic slope_carry_r;
   logic [SLOPE_HI_W-1:0] slope_hi_r;
-  logic [THR_RAW_W-1:0] thr_raw_r;
-  logic [DSQ_LO_W-1:0] dsq_lo_r;
-  logic dsq_carry_r;
-  logic [DSQ_HI_W-1:0] dsq_hi_r;
-
-  logic [SLOPE_W-1:0] ksin_high_part;
-  logic [DSQ_CALC_W-1:0] mksq_high_part;
-  logic [THR_RAW_W-1:0] thr_raw;
-  logic [DSQ_LO_W:0] dsq_lo_sum;
-  logic [SLOPE_LO_W:0] slope_lo_sum;
   logic slope_write;
 
   // Tables
-  logic [1:0][HALF_APERTURE:1][THR_W-1:0] thr_r;
-  logic [1:0][HALF_APERTURE:0][DSQ_CALC_W-1:0] dsq_r;
+  logic [1:0][APERTURE:1][THR_W-1:0] thr_r;
+  logic [1:0][APERTURE:0][DSQ_CALC_W-1:0] dsq_r;
   slope_t [1:0][MAX_ANGLES-1:0] slope_r;
+
+  // Lane results at the write stage
+  logic [LANES-1:0] write_dsq;
+  logic [LANES-1:0] write_thr;
+  logic [LANES-1:0][D_W-1:0] write_d;
+  logic [LANES-1:0][DSQ_CALC_W-1:0] write_dsq_value;
+  logic [LANES-1:0][THR_W-1:0] write_thr_value;
 
   // Bank selection
   // A new bank waits for the pipeline to drain, so that the ready flag of each bank
   // always comes from its own latest run
-  assign start = !busy_r && (pending_r != 2'b00) && !operand_tag_r.valid && !product_tag_r.valid &&
-      !square_tag_r.valid && !round_tag_r.valid;
+  assign start = !busy_r && (pending_r != 2'b00) && !operand_tag_r.valid && !scale_tag_r.valid &&
+      !product_tag_r.valid && !sum_tag_r.valid && !carry_tag_r.valid;
   assign start_bank = !pending_r[0];
   assign feed_last = busy_r && (index_r == INDEX_W'(ITERATIONS - 1));
 
@@ -155,7 +160,7 @@ module cbf_delay_setup
 
         if (i_cfg_load[b]) begin
           ready_r[b] <= 1'b0;
-        end else if (round_tag_r.valid && round_tag_r.last && round_tag_r.bank == 1'(b) &&
+        end else if (carry_tag_r.valid && carry_tag_r.last && carry_tag_r.bank == 1'(b) &&
                      !pending_r[b]) begin
           ready_r[b] <= 1'b1;
         end
@@ -167,14 +172,16 @@ module cbf_delay_setup
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       operand_tag_r <= '0;
+      scale_tag_r   <= '0;
       product_tag_r <= '0;
-      square_tag_r  <= '0;
-      round_tag_r   <= '0;
+      sum_tag_r     <= '0;
+      carry_tag_r   <= '0;
     end else begin
       operand_tag_r <= '{valid: busy_r, last: feed_last, bank: bank_r, index: index_r};
-      product_tag_r <= operand_tag_r;
-      square_tag_r  <= product_tag_r;
-      round_tag_r   <= square_tag_r;
+      scale_tag_r   <= operand_tag_r;
+      product_tag_r <= scale_tag_r;
+      sum_tag_r     <= product_tag_r;
+      carry_tag_r   <= sum_tag_r;
     end
   end
 
@@ -183,66 +190,148 @@ module cbf_delay_setup
     operand_k_r <= i_cfg[bank_r].k;
     operand_fnum_r <= i_cfg[bank_r].fnum;
     operand_sin_r <= i_cfg[bank_r].angle[index_r[ANGLE_W-1:0]].sin;
+    operand_pitch_r <= i_cfg[bank_r].pitch;
   end
 
-  // m k and the two halves of k sin
+  // Two halves of k sin
   always_ff @(posedge i_clk) begin
-    mk_r      <= MK_W'(operand_tag_r.index[HALF_W-1:0] * operand_k_r);
     ksin_lo_r <= operand_k_r * operand_sin_r[SIN_LO_W-1:0];
     ksin_hi_r <= $signed({1'b0, operand_k_r}) * $signed(operand_sin_r[TRIG_W-1:SIN_LO_W]);
+    scale_fnum_r <= operand_fnum_r;
+    scale_pitch_r <= operand_pitch_r;
   end
 
-  // Halves of (m k)^2, m k F and the low half of the slope rounding
-  // S = (k sin + 2^10) >>> 11 = k sin_high 2^1 + ((k sin_low + 2^10) >> 11), so the
-  // high product enters the split add at its own weight.
-  assign ksin_high_part = SLOPE_W'(ksin_hi_r) << SLOPE_HIGH_SHIFT;
-  assign slope_lo_sum = {1'b0, ksin_high_part[SLOPE_LO_W-1:0]} +
-      (SLOPE_LO_W + 1)'(ksin_lo_r[KSIN_LO_W-1:SLOPE_SHIFT]) +
-      (SLOPE_LO_W + 1)'(ksin_lo_r[SLOPE_SHIFT-1]);
+  // Slope rounding
+  // S = k sin_high 2^(12 - shift) + ((k sin_low + 2^(shift - 1)) >> shift), so the
+  // high product enters the split add at the weight of the pitch's shift.
+  always_comb begin
+    if (scale_pitch_r == PITCH_HALF) begin
+      ksin_high_part = SLOPE_W'(ksin_hi_r);
+      ksin_low_part = SLOPE_LO_W'(ksin_lo_r[KSIN_LO_W-1:SIN_LO_W]);
+      slope_round = ksin_lo_r[SIN_LO_W-1];
+    end else begin
+      ksin_high_part = SLOPE_W'(ksin_hi_r) << FULL_HIGH_SHIFT;
+      ksin_low_part = SLOPE_LO_W'(ksin_lo_r[KSIN_LO_W-1:SLOPE_SHIFT]);
+      slope_round = ksin_lo_r[SLOPE_SHIFT-1];
+    end
+  end
+
+  assign slope_lo_sum = {1'b0, ksin_high_part[SLOPE_LO_W-1:0]} + {1'b0, ksin_low_part} +
+      (SLOPE_LO_W + 1)'(slope_round);
 
   always_ff @(posedge i_clk) begin
-    mksq_lo_r <= mk_r * mk_r[MK_LO_W-1:0];
-    mksq_hi_r <= mk_r * mk_r[MK_W-1:MK_LO_W];
-    mkf_r <= mk_r * operand_fnum_r;
     slope_lo_r <= slope_lo_sum[SLOPE_LO_W-1:0];
     slope_carry_r <= slope_lo_sum[SLOPE_LO_W];
     slope_hi_r <= ksin_high_part[SLOPE_W-1:SLOPE_LO_W];
   end
 
-  // Ceiling of the threshold and the low half of the DSQ rounding, where likewise
-  // DSQ = (m k)(m k)_high 2^(MK_LO_W - 8) + (((m k)(m k)_low + 2^7) >> 8)
-  assign thr_raw = THR_RAW_W'(mkf_r[MKF_W-1:THR_SHIFT]) + THR_RAW_W'(|mkf_r[THR_SHIFT-1:0]);
-  assign mksq_high_part = DSQ_CALC_W'(mksq_hi_r) << DSQ_HIGH_SHIFT;
-  assign dsq_lo_sum = {1'b0, mksq_high_part[DSQ_LO_W-1:0]} +
-      (DSQ_LO_W + 1)'(mksq_lo_r[MKSQ_LO_W-1:8]) + (DSQ_LO_W + 1)'(mksq_lo_r[7]);
+  // Offset lanes
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    logic [D_W-1:0] operand_d;
+    logic [D_W-1:0] carry_d;
 
-  always_ff @(posedge i_clk) begin
-    thr_raw_r <= thr_raw;
-    dsq_lo_r <= dsq_lo_sum[DSQ_LO_W-1:0];
-    dsq_carry_r <= dsq_lo_sum[DSQ_LO_W];
-    dsq_hi_r <= mksq_high_part[DSQ_CALC_W-1:DSQ_LO_W];
+    // Each byte product and the threshold product take their own copy of D k, so
+    // that no register drives more than one multiplier. The copies and the partial
+    // products are kept so that synthesis does not merge them back into one wide
+    // square.
+    (* keep *) logic [COPIES-1:0][DK_W-1:0] dk_r;
+    // The low byte of P0 lies below the table's rounding
+    /* verilator lint_off UNUSEDSIGNAL */
+    (* keep *) logic [PART_W-1:0] part0_r;
+    /* verilator lint_on UNUSEDSIGNAL */
+    (* keep *) logic [PART_W-1:0] part1_r;
+    (* keep *) logic [TOP_PART_W-1:0] part2_r;
+    logic [DKF_W-1:0] dkf_r;
+
+    logic [ADD_W:0] low_sum;
+    logic [ADD_W-1:0] low_r;
+    logic low_carry_r;
+    logic [PART_HIGH_W-1:0] part1_high_r;
+    logic [TOP_PART_W-1:0] top_r;
+    logic [THR_RAW_W-1:0] thr_raw;
+    logic [THR_RAW_W-1:0] thr_raw_r;
+
+    logic [ADD_W:0] mid_sum;
+    logic [T_HIGH_W-1:0] high_sum;
+    logic [ADD_W-1:0] mid_r;
+    logic mid_carry_r;
+    logic [T_HIGH_W-1:0] high_r;
+    logic [THR_RAW_W-1:0] thr_carry_r;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [T_W-1:0] t_value;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign operand_d = {operand_tag_r.index, 1'(l)};
+    assign carry_d   = {carry_tag_r.index, 1'(l)};
+
+    // D k
+    always_ff @(posedge i_clk) begin
+      for (int c = 0; c < COPIES; c++) begin
+        dk_r[c] <= DK_W'(operand_d * operand_k_r);
+      end
+    end
+
+    // Byte products and D k F
+    always_ff @(posedge i_clk) begin
+      part0_r <= dk_r[0] * dk_r[0][BYTE_W-1:0];
+      part1_r <= dk_r[1] * dk_r[1][2*BYTE_W-1:BYTE_W];
+      part2_r <= dk_r[2] * dk_r[2][DK_W-1:2*BYTE_W];
+      dkf_r   <= dk_r[3] * scale_fnum_r;
+    end
+
+    // (P0 >> 8) + P1 below bit ADD_W, and the ceiling of the threshold
+    assign low_sum = (ADD_W + 1)'(part0_r[PART_W-1:BYTE_W]) + (ADD_W + 1)'(part1_r[ADD_W-1:0]);
+    assign thr_raw = THR_RAW_W'(dkf_r[DKF_W-1:THR_SHIFT]) + THR_RAW_W'(|dkf_r[THR_SHIFT-1:0]);
+
+    always_ff @(posedge i_clk) begin
+      low_r <= low_sum[ADD_W-1:0];
+      low_carry_r <= low_sum[ADD_W];
+      part1_high_r <= part1_r[PART_W-1:ADD_W];
+      top_r <= part2_r;
+      thr_raw_r <= thr_raw;
+    end
+
+    // P2 << 8 and the rounding 2 below bit ADD_W, and the bits above
+    assign mid_sum = {1'b0, low_r} + {1'b0, top_r[TOP_LOW_W-1:0], BYTE_W'(2)};
+    assign high_sum = T_HIGH_W'(part1_high_r) + top_r[TOP_PART_W-1:TOP_LOW_W] +
+        T_HIGH_W'(low_carry_r);
+
+    always_ff @(posedge i_clk) begin
+      mid_r <= mid_sum[ADD_W-1:0];
+      mid_carry_r <= mid_sum[ADD_W];
+      high_r <= high_sum;
+      thr_carry_r <= thr_raw_r;
+    end
+
+    // Table values
+    assign t_value = {high_r + T_HIGH_W'(mid_carry_r), mid_r};
+    assign write_d[l] = carry_d;
+    assign write_dsq[l] = carry_tag_r.valid && (carry_d <= D_W'(APERTURE));
+    assign write_thr[l] = write_dsq[l] && (carry_d != '0);
+    assign write_dsq_value[l] = t_value[T_W-1:2];
+    assign write_thr_value[l] = (thr_carry_r > THR_RAW_W'(THR_MAX)) ? THR_W'(THR_MAX)
+        : thr_carry_r[THR_W-1:0];
   end
 
   // Table writes
   if (ITERATIONS > MAX_ANGLES) begin : g_slope_range
-    assign slope_write = square_tag_r.valid && (square_tag_r.index < INDEX_W'(MAX_ANGLES));
+    assign slope_write = product_tag_r.valid && (product_tag_r.index < INDEX_W'(MAX_ANGLES));
   end else begin : g_slope_all
-    assign slope_write = square_tag_r.valid;
+    assign slope_write = product_tag_r.valid;
   end
 
   always_ff @(posedge i_clk) begin
     if (slope_write) begin
-      slope_r[square_tag_r.bank][square_tag_r.index[ANGLE_W-1:0]] <= {
+      slope_r[product_tag_r.bank][product_tag_r.index[ANGLE_W-1:0]] <= {
         slope_hi_r + SLOPE_HI_W'(slope_carry_r), slope_lo_r
       };
     end
-    if (round_tag_r.valid && round_tag_r.index <= INDEX_W'(HALF_APERTURE)) begin
-      dsq_r[round_tag_r.bank][round_tag_r.index[HALF_W-1:0]] <= {
-        dsq_hi_r + DSQ_HI_W'(dsq_carry_r), dsq_lo_r
-      };
-      if (round_tag_r.index != '0) begin
-        thr_r[round_tag_r.bank][round_tag_r.index[HALF_W-1:0]] <=
-            (thr_raw_r > THR_RAW_W'(THR_MAX)) ? THR_W'(THR_MAX) : thr_raw_r[THR_W-1:0];
+    for (int l = 0; l < LANES; l++) begin
+      if (write_dsq[l]) begin
+        dsq_r[carry_tag_r.bank][write_d[l]] <= write_dsq_value[l];
+      end
+      if (write_thr[l]) begin
+        thr_r[carry_tag_r.bank][write_d[l]] <= write_thr_value[l];
       end
     end
   end
@@ -251,21 +340,22 @@ module cbf_delay_setup
   assign o_thr = thr_r;
   assign o_slope = slope_r;
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    for (genvar m = 0; m <= HALF_APERTURE; m++) begin : g_dsq
+    for (genvar d = 0; d <= APERTURE; d++) begin : g_dsq
       if (DSQ_CALC_W == DSQ_W) begin : g_same
-        assign o_dsq[b][m] = dsq_r[b][m];
+        assign o_dsq[b][d] = dsq_r[b][d];
       end else begin : g_extend
-        assign o_dsq[b][m] = DSQ_W'(dsq_r[b][m]);
+        assign o_dsq[b][d] = DSQ_W'(dsq_r[b][d]);
       end
     end
   end
 
   // Parameter checks
-  if (SIN_LO_W < SLOPE_SHIFT || KSIN_LO_W - SLOPE_SHIFT > SLOPE_LO_W) begin : g_bad_slope_split
+  if (SIN_LO_W <= SLOPE_SHIFT || KSIN_LO_W - SLOPE_SHIFT > SLOPE_LO_W) begin : g_bad_slope_split
     $error("cbf_delay_setup: the sine split does not fit the slope rounding");
   end
-  if (MK_LO_W < 8 || MKSQ_LO_W - 8 > DSQ_LO_W) begin : g_bad_square_split
-    $error("cbf_delay_setup: the square split does not fit the DSQ rounding");
+  if (TOP_BYTE_W < 1 || TOP_BYTE_W > BYTE_W || PART_W <= ADD_W || DK_W > ADD_W ||
+      T_HIGH_W > ADD_W || DSQ_CALC_W > DSQ_W || D_W < D_MAX_W) begin : g_bad_square_split
+    $error("cbf_delay_setup: the byte split does not fit the DSQ adds");
   end
 
   // A ready bank has no load queued
@@ -275,5 +365,11 @@ module cbf_delay_setup
 
   // The sequencer starts only with a bank queued
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> pending_r[start_bank]);
+
+  // The rounded square never carries out of its table entry
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_assert
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     write_dsq[l] |-> !(&g_lane[l].high_r && g_lane[l].mid_carry_r));
+  end
 
 endmodule

@@ -8,6 +8,8 @@ module cbf_cover_delay_gen
     input logic  i_clk,
     input logic  i_rst_n,
     input logic  i_prep,
+    input logic  i_second_half_issue,
+    input logic  i_final_beat,
     input row_t  i_row,
     input len_t  i_length,
     input trig_t i_sin
@@ -26,15 +28,21 @@ module cbf_cover_delay_gen
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_prep && i_row == LAST_BAND_ROW && i_length == len_t'(MAX_SAMPLES) && steep);
 
+  // The h = 1 of a half-pitch band starts right behind the last beat of its h = 0
+  half_pitch_halves_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_second_half_issue && i_final_beat);
+
 endmodule
 
 bind cbf_delay_gen cbf_cover_delay_gen u_cover_delay_gen (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_prep  (i_prep_valid && o_prep_ready),
-    .i_row   (i_prep_band.row),
-    .i_length(i_prep_band.length),
-    .i_sin   (i_cfg[i_prep_band.bank].angle[i_prep_band.angle].sin)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_prep             (i_prep_valid && o_prep_ready),
+    .i_second_half_issue(i_issue && band_r[issue_buf_r].odd),
+    .i_final_beat       (beat_valid_r && beat_ctx_r.final_cycle),
+    .i_row              (i_prep_band.row),
+    .i_length           (i_prep_band.length),
+    .i_sin              (i_cfg[i_prep_band.bank].angle[i_prep_band.angle].sin)
 );
 
 `endif

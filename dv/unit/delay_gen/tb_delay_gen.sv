@@ -1,5 +1,6 @@
-// Delay generator test: every beat of every band against the model, both banks,
-// back-to-back bands and bands with gaps
+// Delay generator test: the derived tables and every beat of every band against the
+// model, full- and half-pitch ensembles in both banks, back-to-back bands and bands
+// with gaps
 
 // Drivers and monitors use blocking assignments on their own clock edge
 /* verilator lint_off BLKSEQ */
@@ -9,7 +10,7 @@ module tb_delay_gen;
   localparam int LATENCY = 2;
   localparam int MAX_ENSEMBLES = 64;
   localparam int CFG_READY_LIMIT = 200;
-  localparam longint CYCLE_LIMIT = 400_000;
+  localparam longint CYCLE_LIMIT = 1_000_000;
 
   logic clk;
   logic rst_n;
@@ -26,6 +27,9 @@ module tb_delay_gen;
   beat_ctx_t out_ctx;
   base_t [NUM_DEPTHS-1:0][1:0] out_base;
   dly_entry_t [APERTURE-1:0][NUM_DEPTHS-1:0] out_ring;
+  logic [1:0][APERTURE:1][THR_W-1:0] thr;
+  logic [1:0][APERTURE:0][DSQ_W-1:0] dsq;
+  slope_t [1:0][MAX_ANGLES-1:0] slope;
 
   initial begin
     clk = 1'b0;
@@ -47,9 +51,9 @@ module tb_delay_gen;
       .o_ctx        (out_ctx),
       .o_base       (out_base),
       .o_ring       (out_ring),
-      .o_thr        (),
-      .o_dsq        (),
-      .o_slope      ()
+      .o_thr        (thr),
+      .o_dsq        (dsq),
+      .o_slope      (slope)
   );
 
   // Scenario and checks in the C++ glue
@@ -61,6 +65,7 @@ module tb_delay_gen;
   );
   import "DPI-C" function int dg_num_bands(input int e);
   import "DPI-C" function int dg_back_to_back(input int e);
+  import "DPI-C" function int dg_pitch(input int e);
   import "DPI-C" function int dg_k(input int e);
   import "DPI-C" function int dg_fnum(input int e);
   import "DPI-C" function int dg_t0(input int e);
@@ -84,14 +89,38 @@ module tb_delay_gen;
     input int e,
     input int i
   );
+  import "DPI-C" function int dg_band_odd(
+    input int e,
+    input int i
+  );
   import "DPI-C" function int dg_band_gap(
     input int e,
     input int i
+  );
+  import "DPI-C" function int dg_prep_gap(
+    input int e,
+    input int i
+  );
+  import "DPI-C" function void dg_check_thr(
+    input int e,
+    input int d,
+    input int value
+  );
+  import "DPI-C" function void dg_check_dsq(
+    input int e,
+    input int d,
+    input longint value
+  );
+  import "DPI-C" function void dg_check_slope(
+    input int e,
+    input int a,
+    input int value
   );
   import "DPI-C" function void dg_check_base(
     input int e,
     input int angle,
     input int row,
+    input int odd,
     input int pair,
     input int depth,
     input int col,
@@ -100,6 +129,7 @@ module tb_delay_gen;
   import "DPI-C" function void dg_check_ring(
     input int e,
     input int row,
+    input int odd,
     input int pair,
     input int position,
     input int depth,
@@ -143,6 +173,10 @@ module tb_delay_gen;
   int b2b_issues;
   int b2b_bubbles;
   longint b2b_bubble_cycles;
+  band_ref_t last_issued;
+  int half_pairs;
+  int half_bubbles;
+  longint half_bubble_cycles;
 
   function automatic void fail(input string message);
     errors++;
@@ -159,12 +193,14 @@ module tb_delay_gen;
     if (e < 0) begin
       value.k = scale_t'($urandom);
       value.fnum = fnum_t'($urandom);
+      value.pitch = pitch_e'($urandom % 2);
       value.t0 = t0_t'($urandom);
       for (int a = 0; a < MAX_ANGLES; a++) value.angle[a] = angle_t'($urandom);
       for (int j = 0; j < WINDOW_TAPS; j++) value.window[j] = apod_t'($urandom);
     end else begin
       value.k = scale_t'(dg_k(e));
       value.fnum = fnum_t'(dg_fnum(e));
+      value.pitch = pitch_e'(dg_pitch(e));
       value.t0 = t0_t'(dg_t0(e));
       for (int a = 0; a < MAX_ANGLES; a++) begin
         value.angle[a].sin = trig_t'(dg_sin(e, a));
@@ -173,6 +209,11 @@ module tb_delay_gen;
       for (int j = 0; j < WINDOW_TAPS; j++) value.window[j] = apod_t'(dg_window(e, j));
     end
     return value;
+  endfunction
+
+  // A prepared h = 0 of a half-pitch band
+  function automatic logic first_half(input band_ref_t ref_band);
+    return dg_pitch(ref_band.ens) != 0 && dg_band_odd(ref_band.ens, ref_band.index) == 0;
   endfunction
 
   // Load pulse on the banks in mask; each must drop its ready flag in the next cycle
@@ -190,6 +231,17 @@ module tb_delay_gen;
     for (int t = 0; t < CFG_READY_LIMIT && !cfg_ready[bank]; t++) @(posedge clk);
     if (!cfg_ready[bank])
       fail($sformatf("bank %0d not ready %0d cycles after its load", bank, CFG_READY_LIMIT));
+  endtask
+
+  // Tables that the scheduler reads too, as soon as the bank is ready
+  task automatic check_tables(input int e);
+    int bank;
+    bank = e % 2;
+    for (int d = 0; d <= APERTURE; d++) begin
+      if (d > 0) dg_check_thr(e, d, int'(thr[bank][d]));
+      dg_check_dsq(e, d, longint'(dsq[bank][d]));
+    end
+    for (int a = 0; a < MAX_ANGLES; a++) dg_check_slope(e, a, int'(slope[bank][a]));
   endtask
 
   // Loader: random values into both banks, with bank 0 reloaded while it is being
@@ -210,6 +262,10 @@ module tb_delay_gen;
     b2b_issues = 0;
     b2b_bubbles = 0;
     b2b_bubble_cycles = 0;
+    last_issued = '{ens: -1, index: -1, cycle: -1};
+    half_pairs = 0;
+    half_bubbles = 0;
+    half_bubble_cycles = 0;
     rst_n = 1'b0;
     prep_valid = 1'b0;
     prep_band = '0;
@@ -250,6 +306,7 @@ module tb_delay_gen;
       pulse_load(2'(1 << e));
       loaded = e + 1;
       wait_ready(e);
+      check_tables(e);
     end
 
     for (int e = 2; e < num_ensembles; e++) begin
@@ -259,6 +316,7 @@ module tb_delay_gen;
       pulse_load(2'(1 << (e % 2)));
       loaded = e + 1;
       wait_ready(e % 2);
+      check_tables(e);
     end
   end
 
@@ -278,6 +336,8 @@ module tb_delay_gen;
             prep_band.tag = tag_t'(prep_ens);
             prep_band.angle = ANGLE_W'(dg_band_angle(prep_ens, prep_index));
             prep_band.row = row_t'(dg_band_row(prep_ens, prep_index));
+            prep_band.pitch = pitch_e'(dg_pitch(prep_ens));
+            prep_band.odd = 1'(dg_band_odd(prep_ens, prep_index));
             prep_band.role = role_e'($urandom % 4);
             prep_band.img_row = row_t'($urandom);
             prep_band.length = len_t'($urandom);
@@ -287,9 +347,10 @@ module tb_delay_gen;
       end
 
       // Issue the oldest prepared band when allowed and its gap has passed. The ready
-      // allows an issue in the cycle after it, and never two in a row.
+      // allows an issue in the cycle after it, and never two in a row. Like the
+      // scheduler, an h = 0 waits until its h = 1 is prepared too.
       issue = 1'b0;
-      if (issue_allowed && prepared.size() > 0) begin
+      if (issue_allowed && prepared.size() > 0 && (!first_half(prepared[0]) || prepared.size() > 1)) begin
         if (issue_wait >= dg_band_gap(prepared[0].ens, prepared[0].index)) issue = 1'b1;
         else issue_wait++;
       end
@@ -303,7 +364,7 @@ module tb_delay_gen;
       if (prep_valid && prep_ready) begin
         prep_valid = 1'b0;
         prepared.push_back('{ens: prep_ens, index: prep_index, cycle: cycle});
-        prep_wait = dg_band_gap(prep_ens, prep_index) / 2;
+        prep_wait = dg_prep_gap(prep_ens, prep_index);
         if (prep_index + 1 == num_bands[prep_ens]) begin
           prep_ens++;
           prep_index = 0;
@@ -329,8 +390,20 @@ module tb_delay_gen;
               b2b_bubble_cycles += cycle - last_issue - longint'(NUM_PAIRS);
             end
           end
+          // An h = 1 issued as soon as allowed starts right after its h = 0
+          if (dg_band_odd(head.ens, head.index) != 0) begin
+            half_pairs++;
+            if (last_issued.ens != head.ens || last_issued.index != head.index - 1 ||
+                dg_band_odd(last_issued.ens, last_issued.index) != 0)
+              fail("h = 1 issued without its h = 0 just before");
+            if (cycle - last_issue != longint'(NUM_PAIRS)) begin
+              half_bubbles++;
+              half_bubble_cycles += cycle - last_issue - longint'(NUM_PAIRS);
+            end
+          end
           last_issue = cycle;
           last_issue_b2b = b2b;
+          last_issued = head;
           issued.push_back('{ens: head.ens, index: head.index, cycle: cycle});
         end
         issue_wait = 0;
@@ -352,6 +425,7 @@ module tb_delay_gen;
     int e;
     int row;
     int angle;
+    int odd;
     if (issued.size() == 0) begin
       fail("beat with no band issued");
       return;
@@ -360,12 +434,14 @@ module tb_delay_gen;
     e = head.ens;
     row = dg_band_row(e, head.index);
     angle = dg_band_angle(e, head.index);
+    odd = dg_band_odd(e, head.index);
 
     // Context and timing
     if (beat_pair == 0 && cycle - head.cycle != longint'(LATENCY))
       fail($sformatf("first beat %0d cycles after issue", cycle - head.cycle));
     if (out_ctx.band.bank != 1'(e % 2) || out_ctx.band.tag != tag_t'(e) ||
-        out_ctx.band.angle != ANGLE_W'(angle) || out_ctx.band.row != row_t'(row))
+        out_ctx.band.angle != ANGLE_W'(angle) || out_ctx.band.row != row_t'(row) ||
+        out_ctx.band.pitch != pitch_e'(dg_pitch(e)) || out_ctx.band.odd != 1'(odd))
       fail($sformatf("beat context of ensemble %0d band %0d does not match", e, head.index));
     if (out_ctx.pair != pair_t'(beat_pair) || out_ctx.first != (beat_pair == 0) ||
         out_ctx.final_cycle != (beat_pair == NUM_PAIRS - 1))
@@ -380,10 +456,10 @@ module tb_delay_gen;
     // Transmit bases and the ring
     for (int j = 0; j < NUM_DEPTHS; j++) begin
       for (int k = 0; k < 2; k++) begin
-        dg_check_base(e, angle, row, beat_pair, j, k, int'(out_base[j][k]));
+        dg_check_base(e, angle, row, odd, beat_pair, j, k, int'(out_base[j][k]));
       end
       for (int i = 0; i < APERTURE; i++) begin
-        dg_check_ring(e, row, beat_pair, i, j, int'(out_ring[i][j].rx),
+        dg_check_ring(e, row, odd, beat_pair, i, j, int'(out_ring[i][j].rx),
                       int'(out_ring[i][j].weight));
       end
     end
@@ -410,10 +486,15 @@ module tb_delay_gen;
     $display(
         "delay_gen: %0d bands in %0d cycles; back-to-back issues %0d, with a bubble %0d (%0d cycles)",
         finished_bands, cycle, b2b_issues, b2b_bubbles, b2b_bubble_cycles);
+    $display("delay_gen: %0d half-pitch pairs, h = 1 late in %0d (%0d cycles)", half_pairs,
+             half_bubbles, half_bubble_cycles);
 
     // Back-to-back bands are only sustained where a band outlasts its table build
     if (NUM_PAIRS >= 64 && b2b_bubbles != 0) fail("bubbles between back-to-back bands");
     if (NUM_PAIRS >= 64 && b2b_issues < 50) fail("too few back-to-back issues exercised");
+    // An h = 1 never waits for its table once its h = 0 runs, whatever came before
+    if (NUM_PAIRS >= 64 && half_bubbles != 0) fail("h = 1 not ready right after its h = 0");
+    if (half_pairs < 100) fail("too few half-pitch pairs exercised");
     if (dg_missing_half_widths() != 0) fail("half-width coverage incomplete");
     if (errors != 0 || dg_errors() != 0) $fatal(1, "delay_gen: FAIL");
     $display("delay_gen: PASS");

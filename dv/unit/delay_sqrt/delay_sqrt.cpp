@@ -57,18 +57,22 @@ void add_raw(uint64_t x) { operands.push_back({x, contract_rx8(x), -1.0, -1}); }
 extern "C" void sqrt_init(int seed) {
   std::mt19937_64 rng(uint64_t(seed) * 0x9E3779B97F4A7C15ull + 1);
 
-  // Every row and |d| for each scale, through the model's own table
+  // Every row and |D| for each scale, through the model's own table. |D| counts half
+  // pitches, so the odd entries are those of the half-pitch grid's columns between
+  // elements.
   for (size_t s = 0; s < sizeof(kScales) / sizeof(kScales[0]); s++) {
     cbf::EnsembleParams p{};
     p.k = kScales[s];
     p.fnum = 16;
+    p.pitch = 1;
     cbf::Derived d = cbf::derive(p, 128);
     double k = double(kScales[s]) / 4096.0;
     for (int r = 0; r <= kMaxRow; r++) {
-      for (int m = 0; m <= cbf::kHalfAperture; m++) {
-        uint64_t x = ((uint64_t(r) * uint64_t(r)) << 14) + d.dsq[m];
-        double exact = std::sqrt(double(r) * double(r) / 4.0 + double(m) * double(m) * k * k);
-        operands.push_back({x, cbf::rx8(d, r, m), exact, int(s)});
+      for (int D = 0; D <= cbf::kMaxOffset; D++) {
+        uint64_t x = ((uint64_t(r) * uint64_t(r)) << 14) + d.dsq[D];
+        double lateral = double(D) / 2.0 * k;
+        double exact = std::sqrt(double(r) * double(r) / 4.0 + lateral * lateral);
+        operands.push_back({x, cbf::rx8(d, r, D), exact, int(s)});
       }
     }
   }
@@ -150,10 +154,10 @@ extern "C" int sqrt_finish() {
   };
   for (size_t s = 0; s < sizeof(kScales) / sizeof(kScales[0]); s++) {
     char label[64];
-    std::snprintf(label, sizeof(label), "rows x |d|, k code %u", kScales[s]);
+    std::snprintf(label, sizeof(label), "rows x |D|, k code %u", kScales[s]);
     report(label, geometric[s]);
   }
-  report("rows x |d|, all scales", geometric_all);
+  report("rows x |D|, all scales", geometric_all);
   report("sqrt(X), every operand", against_x);
   std::printf("delay_sqrt: %ld results, %ld mismatches\n", results, mismatches);
   return failures;

@@ -1,4 +1,4 @@
-// Receive delay square root test: exhaustive rows and offsets, random operands
+// Receive delay square root test: exhaustive rows and half-pitch offsets, random operands
 
 module tb_delay_sqrt;
   import cbf_pkg::*;
