@@ -11,13 +11,13 @@ module cbf_datapath
     input logic i_rst_n,
 
     // Configuration banks and the coefficient sets of two epochs
-    input  cfg_bank_t   [1:0]                             i_cfg,
-    input  coef_table_t [1:0]                             i_coef_set,
-    input  logic        [1:0]                             i_cfg_load,
-    output logic        [1:0]                             o_cfg_ready,
-    output logic        [1:0][HALF_APERTURE:1][THR_W-1:0] o_thr,
-    output logic        [1:0][HALF_APERTURE:0][DSQ_W-1:0] o_dsq,
-    output slope_t      [1:0][ MAX_ANGLES-1:0]            o_slope,
+    input  cfg_bank_t   [1:0]                            i_cfg,
+    input  coef_table_t [1:0]                            i_coef_set,
+    input  logic        [1:0]                            i_cfg_load,
+    output logic        [1:0]                            o_cfg_ready,
+    output logic        [1:0][    APERTURE:1][THR_W-1:0] o_thr,
+    output logic        [1:0][    APERTURE:0][DSQ_W-1:0] o_dsq,
+    output slope_t      [1:0][MAX_ANGLES-1:0]            o_slope,
 
     // Band preparation and issue
     input  logic  i_prep_valid,
@@ -106,7 +106,7 @@ module cbf_datapath
   logic                                           interp_valid;
   beat_ctx_t                                      interp_ctx;
   contrib_t  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] interp_contrib;
-  col_sel_e  [NUM_CHANNELS-1:0]                   interp_sel;
+  col_sel_e  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] interp_sel;
 
   cbf_chbuf u_chbuf (
       .i_clk     (i_clk),

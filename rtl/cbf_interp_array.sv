@@ -3,7 +3,7 @@
 // field the slices use is then copied once per group of GROUP_CHANNELS slices, so
 // past the copies no flop drives loads in two groups. Each group adds the receive
 // delays of its own ring positions to the base of both columns, and each slice only
-// picks its column.
+// picks its column, which the pair and the band's half (odd) decode.
 // The array has a fixed latency of INTERP_LATENCY cycles and never stalls.
 
 module cbf_interp_array
@@ -28,11 +28,11 @@ module cbf_interp_array
     input  sample_t [NUM_CHANNELS-1:0][BUF_WINDOW-1:0] i_rd_data,
 
     // Contributions
-    output logic                                           o_valid,
-    output beat_ctx_t                                      o_ctx,
-    output contrib_t  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_contrib,
-    output col_sel_e  [NUM_CHANNELS-1:0]                   o_sel,
-    output logic                                           o_read_done
+    output logic                                         o_valid,
+    output beat_ctx_t                                    o_ctx,
+    output contrib_t  [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_contrib,
+    output col_sel_e  [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_sel,
+    output logic                                         o_read_done
 );
 
   // Stage of each step, counted in cycles after i_valid. From the window register
@@ -68,13 +68,21 @@ module cbf_interp_array
 
   typedef logic signed [TSUM_W-1:0] tsum_t;
 
-  function automatic col_sel_e column_of(int channel, pair_t pair);
+  // Column decode
+  //
+  // The second half of a half-pitch band forms the columns half a pitch to the
+  // right, so its aperture is -HALF_APERTURE + 1 to HALF_APERTURE elements, one
+  // place up. The two columns of a pair stay NUM_PAIRS apart, so the windows never
+  // overlap.
+  function automatic col_sel_e column_of(int channel, pair_t pair, logic odd);
     int offset;
+    int first;
     offset = channel - int'(pair);
-    if ((offset >= -HALF_APERTURE) && (offset < HALF_APERTURE)) begin
+    first  = int'(odd) - HALF_APERTURE;
+    if ((offset >= first) && (offset < first + APERTURE)) begin
       return COL_LOW;
     end
-    if ((offset - NUM_PAIRS >= -HALF_APERTURE) && (offset - NUM_PAIRS < HALF_APERTURE)) begin
+    if ((offset - NUM_PAIRS >= first) && (offset - NUM_PAIRS < first + APERTURE)) begin
       return COL_HIGH;
     end
     return COL_IDLE;
@@ -86,7 +94,9 @@ module cbf_interp_array
   // NUM_GROUPS + 1 loads. The receive delay and the weight of ring position e go to
   // two groups only, those of channels e and e + APERTURE. Inside a group a base bit
   // drives GROUP_CHANNELS adders, a coefficient bit NUM_DEPTHS pick gates in each of
-  // the GROUP_CHANNELS slices, and a pair bit the column decode of those slices.
+  // the GROUP_CHANNELS slices, and a pair or odd bit the column decode of those
+  // slices. The column tags leave in one register per depth, so that a tag bit
+  // masks the leaves of one depth's trees in the summing network.
   // The widest net is the bank bit that selects the coefficient set at the root,
   // one mux per table bit (COEF_SETS * NUM_TAPS * COEF_W). None of these counts
   // depends on NUM_CHANNELS.
@@ -144,8 +154,8 @@ module cbf_interp_array
   end
 
   // Groups of slices
-  contrib_t [NUM_CHANNELS-1:0][NUM_DEPTHS-1:0] contrib;
-  col_sel_e [NUM_CHANNELS-1:0]                 sel_r;
+  contrib_t [NUM_CHANNELS-1:0][  NUM_DEPTHS-1:0] contrib;
+  col_sel_e [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] sel;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int FIRST = group * GROUP_CHANNELS;
@@ -156,6 +166,7 @@ module cbf_interp_array
     (* keep *)logic                                       valid_copy_r;
     logic                                       valid_delay_r;
     (* keep *)pair_t                                      pair_copy_r;
+    (* keep *)logic                                       odd_copy_r;
     (* keep *)pos_t                                       pos_off_copy_r;
     (* keep *)len_t                                       length_copy_r;
     (* keep *)base_t [    NUM_DEPTHS-1:0][           1:0] base_copy_r;
@@ -173,6 +184,7 @@ module cbf_interp_array
 
     always_ff @(posedge i_clk) begin
       pair_copy_r    <= ctx_r[INPUT_STAGE].pair;
+      odd_copy_r     <= ctx_r[INPUT_STAGE].band.odd;
       pos_off_copy_r <= ctx_r[INPUT_STAGE].band.pos_off;
       length_copy_r  <= ctx_r[INPUT_STAGE].band.length;
       base_copy_r    <= base_r;
@@ -190,7 +202,7 @@ module cbf_interp_array
 
     always_comb begin
       for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
-        copy_sel[slice] = column_of(FIRST + slice, pair_copy_r);
+        copy_sel[slice] = column_of(FIRST + slice, pair_copy_r, odd_copy_r);
         for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
           for (int column = 0; column < 2; column++) begin
             tsum[slice][depth][column] = tsum_t'(base_copy_r[depth][column])
@@ -213,30 +225,47 @@ module cbf_interp_array
       coef_copy_r <= coef_r;
     end
 
-    // Weights, and the pair for the weight stage and the output select. The
-    // slices take the weight and the column flag a cycle ahead of the filtered
+    // Weights, and the pair and half for the weight stage and the output select.
+    // The slices take the weight and the column flag a cycle ahead of the filtered
     // samples.
     (* keep *)apod_t [           GROUP_CHANNELS-1:0][NUM_DEPTHS-1:0] weight_copy_r;
     (* keep *)pair_t [OUT_STAGE-1:WEIGHT_COPY_STAGE]                 late_pair_r;
+    (* keep *)logic  [OUT_STAGE-1:WEIGHT_COPY_STAGE]                 late_odd_r;
     logic  [           GROUP_CHANNELS-1:0]                 weight_active;
 
     always_ff @(posedge i_clk) begin
       weight_copy_r                  <= weight_r[WEIGHT_COPY_STAGE-1][RING+:GROUP_CHANNELS];
       late_pair_r[WEIGHT_COPY_STAGE] <= ctx_r[WEIGHT_COPY_STAGE-1].pair;
+      late_odd_r[WEIGHT_COPY_STAGE]  <= ctx_r[WEIGHT_COPY_STAGE-1].band.odd;
       for (int stage = WEIGHT_COPY_STAGE + 1; stage < OUT_STAGE; stage++) begin
         late_pair_r[stage] <= late_pair_r[stage-1];
+        late_odd_r[stage]  <= late_odd_r[stage-1];
       end
     end
 
     always_comb begin
       for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
-        weight_active[slice] = column_of(FIRST + slice, late_pair_r[WEIGHT_COPY_STAGE]) != COL_IDLE;
+        weight_active[slice] = column_of(FIRST + slice, late_pair_r[WEIGHT_COPY_STAGE],
+                                         late_odd_r[WEIGHT_COPY_STAGE]) != COL_IDLE;
       end
     end
 
+    // Column tags, one copy per depth, so that a tag flop masks the leaves of one
+    // depth's trees in the summing network rather than those of every depth
+    (* keep *) col_sel_e [NUM_DEPTHS-1:0][GROUP_CHANNELS-1:0] sel_copy_r;
+
     always_ff @(posedge i_clk) begin
-      for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
-        sel_r[FIRST+slice] <= column_of(FIRST + slice, late_pair_r[OUT_STAGE-1]);
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+          sel_copy_r[depth][slice] <=
+              column_of(FIRST + slice, late_pair_r[OUT_STAGE-1], late_odd_r[OUT_STAGE-1]);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        sel[depth][FIRST+:GROUP_CHANNELS] = sel_copy_r[depth];
       end
     end
 
@@ -287,7 +316,7 @@ module cbf_interp_array
   assign o_read_done = read_done_r;
   assign o_valid     = valid_r[OUT_STAGE];
   assign o_ctx       = ctx_r[OUT_STAGE];
-  assign o_sel       = sel_r;
+  assign o_sel       = sel;
 
   // Assertions
   valid_known :
@@ -299,6 +328,11 @@ module cbf_interp_array
                    i_valid |-> (i_ctx.first == (i_ctx.pair == '0))
                                && (i_ctx.final_cycle == (i_ctx.pair == pair_t'(NUM_PAIRS - 1))))
   else $error("pair %0d with first %0b and final %0b", i_ctx.pair, i_ctx.first, i_ctx.final_cycle);
+
+  odd_only_at_half_pitch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> !i_ctx.band.odd || (i_ctx.band.pitch == PITCH_HALF))
+  else $error("second half-band of a full-pitch band");
 
   band_never_stalls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -354,6 +388,8 @@ module cbf_interp_array
         in_rx[RING+:GROUP_CHANNELS], COPY_STAGE
     )) && (g_group[group].pair_copy_r == $past(
         i_ctx.pair, COPY_STAGE
+    )) && (g_group[group].odd_copy_r == $past(
+        i_ctx.band.odd, COPY_STAGE
     )) && (g_group[group].pos_off_copy_r == $past(
         i_ctx.band.pos_off, COPY_STAGE
     )) && (g_group[group].length_copy_r == $past(
@@ -386,7 +422,9 @@ module cbf_interp_array
     weight_pair_copied :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      valid_r[WEIGHT_COPY_STAGE] |->
-                         g_group[group].late_pair_r[WEIGHT_COPY_STAGE] == ctx_r[WEIGHT_COPY_STAGE].pair)
+                         (g_group[group].late_pair_r[WEIGHT_COPY_STAGE] == ctx_r[WEIGHT_COPY_STAGE].pair)
+                         && (g_group[group].late_odd_r[WEIGHT_COPY_STAGE]
+                             == ctx_r[WEIGHT_COPY_STAGE].band.odd))
     else $error("group %0d weight stage pair apart from the root's", group);
 
     // The column that each slice registers is that of the root's pair
@@ -396,7 +434,7 @@ module cbf_interp_array
                        valid_r[DELAY_STAGE] |->
                            g_group[group].g_slice[slice].u_slice.sel_r
                            == column_of(
-          FIRST + slice, ctx_r[DELAY_STAGE].pair
+          FIRST + slice, ctx_r[DELAY_STAGE].pair, ctx_r[DELAY_STAGE].band.odd
       ))
       else $error("group %0d slice %0d column apart from the root's pair", group, slice);
     end
@@ -404,8 +442,105 @@ module cbf_interp_array
     out_pair_copied :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      valid_r[OUT_STAGE-1] |->
-                         g_group[group].late_pair_r[OUT_STAGE-1] == ctx_r[OUT_STAGE-1].pair)
+                         (g_group[group].late_pair_r[OUT_STAGE-1] == ctx_r[OUT_STAGE-1].pair)
+                         && (g_group[group].late_odd_r[OUT_STAGE-1] == ctx_r[OUT_STAGE-1].band.odd))
     else $error("group %0d output pair apart from the root's", group);
+
+    // Every depth's tags are those of the root's beat
+    logic tags_copied;
+
+    always_comb begin
+      tags_copied = 1'b1;
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+          if (g_group[group].sel_copy_r[depth][slice] != column_of(
+                  FIRST + slice, ctx_r[OUT_STAGE].pair, ctx_r[OUT_STAGE].band.odd
+              )) begin
+            tags_copied = 1'b0;
+          end
+        end
+      end
+    end
+
+    out_tags_copied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[OUT_STAGE] |-> tags_copied)
+    else $error("group %0d column tags apart from the root's pair", group);
   end
+
+  // Taps inside the band's rows
+  //
+  // Every tap of a serving slice with a nonzero weight that lies inside the
+  // acquisition must lie in the rows the band's pass fetched, as the scheduler gave
+  // them with the band. The check is made on the total delays as the groups form
+  // them, for both halves of a half-pitch band.
+`ifndef SYNTHESIS
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_tap_check
+    localparam int FIRST = group * GROUP_CHANNELS;
+    localparam int RING = FIRST % APERTURE;
+
+    row_t need_low;
+    row_t need_high;
+    logic need_empty;
+    len_t length;
+    logic taps_fetched;
+    int   stray_channel;
+    int   stray_depth;
+    int   stray_low;
+    int   stray_high;
+
+    assign need_low   = ctx_r[COPY_STAGE].band.need_low;
+    assign need_high  = ctx_r[COPY_STAGE].band.need_high;
+    assign need_empty = ctx_r[COPY_STAGE].band.need_empty;
+    assign length     = ctx_r[COPY_STAGE].band.length;
+
+    always_comb begin
+      taps_fetched  = 1'b1;
+      stray_channel = -1;
+      stray_depth   = -1;
+      stray_low     = 0;
+      stray_high    = 0;
+      for (int slice = 0; slice < GROUP_CHANNELS; slice++) begin
+        for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+          col_sel_e column;
+          int row;
+          int low;
+          int high;
+          column = g_group[group].copy_sel[slice];
+          if ((column == COL_IDLE) || (weight_r[COPY_STAGE][RING+slice][depth] == '0)) continue;
+          row  = int'(g_group[group].t64[slice][depth][column==COL_HIGH]) >>> DELAY_FRAC;
+          low  = row - TAP_LEAD;
+          high = low + NUM_TAPS - 1;
+          if (low < 0) low = 0;
+          if (high > int'(length) - 1) high = int'(length) - 1;
+          if (low > high) continue;
+          if (need_empty || (low < int'(need_low)) || (high > int'(need_high))) begin
+            taps_fetched  = 1'b0;
+            stray_channel = FIRST + slice;
+            stray_depth   = depth;
+            stray_low     = low;
+            stray_high    = high;
+          end
+        end
+      end
+    end
+
+    taps_in_band_rows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     g_group[group].valid_copy_r |-> taps_fetched)
+    else
+      $error(
+          "channel %0d depth %0d at pair %0d, half %0d reads rows %0d to %0d, the band fetched %0d to %0d%s",
+          stray_channel,
+          stray_depth,
+          ctx_r[COPY_STAGE].pair,
+          ctx_r[COPY_STAGE].band.odd,
+          stray_low,
+          stray_high,
+          need_low,
+          need_high,
+          need_empty ? " (none)" : ""
+      );
+  end
+`endif
 
 endmodule

@@ -5,7 +5,8 @@
 // their bank order mux. Every depth then picks its six taps and its coefficients (phases above 32 take
 // the stored set 64 - p in reverse order), multiplies each in two halves and sums
 // the products in a tree before the weight is applied, also in two halves. Every
-// rounding rides as a carry or a tree leaf, so no stage adds after a multiply.
+// rounding rides as a carry, a tree leaf or a constant of the following add, so no
+// stage adds after a multiply.
 
 module cbf_interp_slice
   import cbf_pkg::*;
@@ -44,10 +45,13 @@ module cbf_interp_slice
   localparam int HIGH_W = SAMPLE_W + COEF_W - PROD_SHIFT;
   localparam int LOW_W = SAMPLE_W;
   localparam int LOW_PRODUCT_W = SAMPLE_W + PROD_SHIFT + 1;
-  localparam int WEIGHT_SPLIT = APOD_SHIFT;
+  localparam int WEIGHT_SPLIT = 5;
   localparam int WEIGHT_HIGH_W = INTERP_W + APOD_W - WEIGHT_SPLIT;
   localparam int WEIGHT_LOW_W = INTERP_W;
   localparam int WEIGHT_PRODUCT_W = INTERP_W + WEIGHT_SPLIT + 1;
+  localparam int WEIGHT_SHIFT = APOD_SHIFT - WEIGHT_SPLIT;
+  localparam int WEIGHT_ROUND = 1 << (WEIGHT_SHIFT - 1);
+  localparam int WEIGHT_SUM_W = CONTRIB_W + WEIGHT_SHIFT;
   localparam int SUM_ROUND = 1 << (FSUM_SHIFT - 1);
   localparam int HIGH_LEAVES = NUM_TAPS + 1;
   localparam int LEVELS = $clog2(HIGH_LEAVES);
@@ -57,8 +61,12 @@ module cbf_interp_slice
     $error("a window of %0d positions cannot hold a span of %0d", BUF_WINDOW, SPAN);
   end
 
-  if ((COEF_W <= PROD_SHIFT) || (APOD_W <= WEIGHT_SPLIT)) begin : g_split_check
-    $error("a coefficient or weight split leaves no high half");
+  if ((COEF_W <= PROD_SHIFT) || (APOD_W <= WEIGHT_SPLIT) || (APOD_SHIFT <= WEIGHT_SPLIT)) begin : g_split_check
+    $error("a coefficient or weight split leaves no high half or no rounding");
+  end
+
+  if (WEIGHT_SUM_W > STAGE_ADD_W) begin : g_weight_add_check
+    $error("the weight halves meet in a %0d-bit add", WEIGHT_SUM_W);
   end
 
   if (HIGH_W + LEVELS > FSUM_W) begin : g_tree_check
@@ -80,7 +88,7 @@ module cbf_interp_slice
   typedef logic signed [WEIGHT_HIGH_W-1:0] weight_high_t;
   typedef logic signed [WEIGHT_LOW_W-1:0] weight_low_t;
   typedef logic signed [WEIGHT_PRODUCT_W-1:0] weight_product_t;
-  typedef logic signed [WEIGHT_HIGH_W:0] weight_sum_t;
+  typedef logic signed [WEIGHT_SUM_W-1:0] weight_sum_t;
 
   // Window layout, carried over the buffer read
   typedef struct packed {
@@ -432,17 +440,18 @@ module cbf_interp_slice
 
   // Apodization in two halves of the weight
   //
-  // The weight is split at the rounding shift, so a = y * high + ((y * low + 2^8)
-  // >>> 9) exactly, and as in the taps the rounding is the bit below the shift,
-  // added as the carry of the final sum. With a 10-bit weight the high half is its
-  // top bit alone.
+  // The weight is split at bit 5, so that both products are 19 by 5 bits. With
+  // y * w + 2^8 = 2^5 (y * high + 2^3) + y * low, and since flooring in two steps
+  // equals flooring once, a = (y * high + ((y * low) >>> 5) + 2^3) >>> 4 exactly.
+  // The low bits of the low product are dropped at its register, and the 2^3 is a
+  // constant of the add where the halves meet, which stays below 24 bits because
+  // only the contribution's 19 bits above the shift are kept.
   apod_t           [NUM_DEPTHS-1:0] weight_r;
   logic            [           1:0] active_r;
-  weight_high_t                     weight_high    [NUM_DEPTHS];
-  weight_product_t                  weight_low     [NUM_DEPTHS];
-  weight_high_t                     weight_high_r  [NUM_DEPTHS];
-  weight_low_t                      weight_low_r   [NUM_DEPTHS];
-  logic            [NUM_DEPTHS-1:0] weight_round_r;
+  weight_high_t                     weight_high  [NUM_DEPTHS];
+  weight_product_t                  weight_low   [NUM_DEPTHS];
+  weight_high_t                     weight_high_r[NUM_DEPTHS];
+  weight_low_t                      weight_low_r [NUM_DEPTHS];
 
   always_ff @(posedge i_clk) begin
     weight_r <= i_weight;
@@ -459,9 +468,8 @@ module cbf_interp_slice
 
   always_ff @(posedge i_clk) begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      weight_high_r[depth]  <= weight_high[depth];
-      weight_low_r[depth]   <= weight_low_t'(weight_low[depth] >>> WEIGHT_SPLIT);
-      weight_round_r[depth] <= weight_low[depth][WEIGHT_SPLIT-1];
+      weight_high_r[depth] <= weight_high[depth];
+      weight_low_r[depth]  <= weight_low_t'(weight_low[depth] >>> WEIGHT_SPLIT);
     end
   end
 
@@ -475,13 +483,13 @@ module cbf_interp_slice
   always_comb begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
       weight_sum[depth] = weight_sum_t'(weight_high_r[depth]) + weight_sum_t'(weight_low_r[depth])
-                          + weight_sum_t'(weight_round_r[depth]);
+                          + weight_sum_t'(WEIGHT_ROUND);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      contrib_r[depth] <= active_r[1] ? contrib_t'(weight_sum[depth]) : '0;
+      contrib_r[depth] <= active_r[1] ? contrib_t'(weight_sum[depth] >>> WEIGHT_SHIFT) : '0;
     end
   end
 
@@ -507,5 +515,38 @@ module cbf_interp_slice
   sel_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(sel_r))
   else $error("unknown column select");
+
+  // The split weight gives the contract's product, rounded at bit 9, in every cycle
+`ifndef SYNTHESIS
+  typedef logic signed [INTERP_W+APOD_W:0] direct_product_t;
+
+  direct_product_t                  direct_product[NUM_DEPTHS];
+  contrib_t        [NUM_DEPTHS-1:0] direct_r;
+  logic                             split_exact;
+
+  always_comb begin
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      direct_product[depth] = interp_r[depth] * $signed({1'b0, weight_r[depth]});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      direct_r[depth] <= contrib_t'((direct_product[depth] + direct_product_t'(1 << (APOD_SHIFT - 1)))
+                                    >>> APOD_SHIFT);
+    end
+  end
+
+  always_comb begin
+    split_exact = 1'b1;
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      if (contrib_t'(weight_sum[depth] >>> WEIGHT_SHIFT) != direct_r[depth]) split_exact = 1'b0;
+    end
+  end
+
+  weight_split_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) split_exact)
+  else $error("the weight halves do not give (y * w + 2^8) >>> 9");
+`endif
 
 endmodule

@@ -5,20 +5,21 @@
 // pairs level by level with one registered add per stage. A level whose operands
 // are wider than STAGE_ADD_W takes two stages: the low STAGE_ADD_W bits first, then
 // the high bits with the registered carry. At most APERTURE slices reach a column,
-// so every partial sum is exact in TREE_W bits.
+// so every partial sum is exact in TREE_W bits. The tags come with one copy per
+// depth, so that each tag flop masks the leaves of one depth only.
 
 module cbf_sum_net
   import cbf_pkg::*;
 (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_valid,
-    input  beat_ctx_t                                      i_ctx,
-    input  contrib_t  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] i_contrib,
-    input  col_sel_e  [NUM_CHANNELS-1:0]                   i_sel,
-    output logic                                           o_valid,
-    output beat_ctx_t                                      o_ctx,
-    output tree_t     [  NUM_DEPTHS-1:0][             1:0] o_sum
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_valid,
+    input  beat_ctx_t                                    i_ctx,
+    input  contrib_t  [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] i_contrib,
+    input  col_sel_e  [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] i_sel,
+    output logic                                         o_valid,
+    output beat_ctx_t                                    o_ctx,
+    output tree_t     [NUM_DEPTHS-1:0][             1:0] o_sum
 );
 
   localparam int LEVELS = CHANNEL_W;
@@ -53,8 +54,8 @@ module cbf_sum_net
   always_comb begin
     for (int d = 0; d < NUM_DEPTHS; d++) begin
       for (int e = 0; e < NUM_CHANNELS; e++) begin
-        leaf[d][0][e] = (i_sel[e] == COL_LOW) ? i_contrib[d][e] : '0;
-        leaf[d][1][e] = (i_sel[e] == COL_HIGH) ? i_contrib[d][e] : '0;
+        leaf[d][0][e] = (i_sel[d][e] == COL_LOW) ? i_contrib[d][e] : '0;
+        leaf[d][1][e] = (i_sel[d][e] == COL_HIGH) ? i_contrib[d][e] : '0;
       end
     end
   end
@@ -261,27 +262,29 @@ module cbf_sum_net
     else $fatal(1, "cbf_sum_net: at least two stages are needed");
   end
 
-  a_low_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> count_sel(
-      i_sel, COL_LOW
-  ) <= APERTURE)
-  else $error("cbf_sum_net: more than %0d slices tagged COL_LOW", APERTURE);
+  for (genvar d = 0; d < NUM_DEPTHS; d++) begin : g_tag_check
+    a_low_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> count_sel(
+        i_sel[d], COL_LOW
+    ) <= APERTURE)
+    else $error("cbf_sum_net: more than %0d slices of depth %0d tagged COL_LOW", APERTURE, d);
 
-  a_high_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> count_sel(
-      i_sel, COL_HIGH
-  ) <= APERTURE)
-  else $error("cbf_sum_net: more than %0d slices tagged COL_HIGH", APERTURE);
+    a_high_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> count_sel(
+        i_sel[d], COL_HIGH
+    ) <= APERTURE)
+    else $error("cbf_sum_net: more than %0d slices of depth %0d tagged COL_HIGH", APERTURE, d);
 
-  a_sel_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> count_sel(
-      i_sel, COL_IDLE
-  ) + count_sel(
-      i_sel, COL_LOW
-  ) + count_sel(
-      i_sel, COL_HIGH
-  ) == NUM_CHANNELS)
-  else $error("cbf_sum_net: reserved column tag");
+    a_sel_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> count_sel(
+        i_sel[d], COL_IDLE
+    ) + count_sel(
+        i_sel[d], COL_LOW
+    ) + count_sel(
+        i_sel[d], COL_HIGH
+    ) == NUM_CHANNELS)
+    else $error("cbf_sum_net: reserved column tag at depth %0d", d);
+  end
 `endif
 
 endmodule

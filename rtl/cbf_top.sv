@@ -248,8 +248,8 @@ module cbf_top
   tag_t                                      img_error_tag;
 
   // Scheduler and datapath
-  logic    [1:0][HALF_APERTURE:1][THR_W-1:0] thr;
-  logic    [1:0][HALF_APERTURE:0][DSQ_W-1:0] dsq;
+  logic    [1:0][APERTURE:1][THR_W-1:0] thr;
+  logic    [1:0][APERTURE:0][DSQ_W-1:0] dsq;
   slope_t  [1:0][MAX_ANGLES-1:0]             slope;
   logic                                      prep_valid;
   logic                                      prep_ready;

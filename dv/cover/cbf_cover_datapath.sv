@@ -5,7 +5,7 @@
 module cbf_cover_datapath
   import cbf_pkg::*;
 #(
-    localparam int DESC_KEY_W = SCALE_W + FNUM_W + T0_W + ROW_W + LEN_W + SHIFT_W + TRIG_W
+    localparam int DESC_KEY_W = SCALE_W + FNUM_W + T0_W + ROW_W + LEN_W + SHIFT_W + TRIG_W + 1
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
@@ -16,6 +16,7 @@ module cbf_cover_datapath
     input tag_t                  i_tag,
     input logic [   ANGLE_W-1:0] i_angle,
     input role_e                 i_role,
+    input pitch_e                i_pitch,
     input logic [     ANGLE_W:0] i_num_angles,
     input logic [DESC_KEY_W-1:0] i_desc_key,
     input logic                  i_w_stall
@@ -61,6 +62,11 @@ module cbf_cover_datapath
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_final ##1 new_ensemble && i_bank != $past(i_bank));
 
+  // A band of one pitch follows a band of the other with no gap
+  pitch_change_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_final ##1 i_valid && i_first && i_pitch != $past(i_pitch));
+
 endmodule
 
 bind cbf_datapath cbf_cover_datapath u_cover_datapath (
@@ -73,11 +79,12 @@ bind cbf_datapath cbf_cover_datapath u_cover_datapath (
     .i_tag       (dly_ctx.band.tag),
     .i_angle     (dly_ctx.band.angle),
     .i_role      (dly_ctx.band.role),
+    .i_pitch     (dly_ctx.band.pitch),
     .i_num_angles(i_cfg[dly_ctx.band.bank].num_angles),
     .i_desc_key  ({i_cfg[dly_ctx.band.bank].k, i_cfg[dly_ctx.band.bank].fnum,
                    i_cfg[dly_ctx.band.bank].t0, i_cfg[dly_ctx.band.bank].first_row,
                    i_cfg[dly_ctx.band.bank].row_count, i_cfg[dly_ctx.band.bank].out_shift,
-                   i_cfg[dly_ctx.band.bank].angle[0].sin}),
+                   i_cfg[dly_ctx.band.bank].angle[0].sin, i_cfg[dly_ctx.band.bank].pitch}),
     .i_w_stall   (o_w_valid && !i_w_ready)
 );
 

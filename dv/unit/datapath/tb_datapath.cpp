@@ -39,16 +39,18 @@ struct Geometry {
   int beat_channels = 0;
   int tile_rows = 0;
   int buf_depth = 0;
-  int image_row_bytes = 0;
   int tile_bands = 0;
 };
 
-// One band as issued, with the buffer rows its in-aperture taps read
+// One band as issued, with the buffer rows its in-aperture taps read. A half-pitch
+// band is two of these that differ only in odd, each with the rows of both.
 struct Band {
   int ensemble = 0;
   int pass = 0;
   int angle = 0;
   int role = 0;
+  int pitch = 0;
+  int odd = 0;
   int row = 0;
   int image_row = 0;
   int tile_band = 0;
@@ -56,8 +58,11 @@ struct Band {
   int pos_off = 0;
   bool last = false;
   bool output = false;
+  bool credit = false;  // takes an output credit: a full-pitch output band or h = 0
   int low = 1;
   int high = 0;
+  int need_low = 0;  // as given to the datapath: low and high, or junk when there are no rows
+  int need_high = 0;
   long issue_cycle = -1;
   bool skipped = false;  // never prepared, its ensemble was aborted
   bool done = false;     // read done, or skipped
@@ -89,6 +94,7 @@ struct Ensemble {
   int epoch = 0;
   int coef_set = 0;
   uint64_t image_bytes = 0;
+  int row_bytes = 0;
   std::vector<uint8_t> image;
   std::vector<uint8_t> writes;
   uint64_t sat_seen = 0;
@@ -281,6 +287,10 @@ class Bench {
   long rows_landed_ = 0;
   int tags_reused_ = 0;
   int aborted_tags_reused_ = 0;
+  long second_halves_after_abort_ = 0;
+  long second_halves_back_to_back_ = 0;
+  long pitch_changes_back_to_back_ = 0;
+  int last_issued_pitch_ = -1;
 };
 
 void Bench::error(const char* fmt, ...) {
@@ -308,6 +318,7 @@ bool Bench::params_legal(const cbf::EnsembleParams& p) const {
 void Bench::choose_params(int e, cbf::EnsembleParams& p, std::string& kind) {
   const bool full = g_.channels >= 128;
   p.num_angles = full ? (e == 1 ? 2 : 1) : rand_int(1, 4);
+  p.pitch = full ? (e == 1 ? 1 : 0) : (chance(0.5) ? 1 : 0);
   const int k_pick = rand_int(0, 9);
   p.k = k_pick < 4 ? 16384 : k_pick < 8 ? 32768 : static_cast<uint32_t>(rand_int(4096, 40000));
   p.fnum = static_cast<uint32_t>(rand_int(16, 32));
@@ -436,7 +447,8 @@ void Bench::build_ensemble(int e) {
   en.derived = cbf::derive(p, g_.channels);
   en.bank = e % 2;
   en.tag = e % kTags;
-  en.image_bytes = static_cast<uint64_t>(p.row_count) * g_.image_row_bytes;
+  en.row_bytes = en.derived.columns * 2;
+  en.image_bytes = static_cast<uint64_t>(p.row_count) * en.row_bytes;
   en.image.assign(en.image_bytes, 0);
   en.writes.assign(en.image_bytes, 0);
 
@@ -497,8 +509,9 @@ void Bench::build_ensemble(int e) {
     if (!en.dropped[a]) acqs[a] = &en.acq[a];
   }
   en.expected = cbf::beamform(p, acqs, g_.channels, &en.expected_sat);
-  if (en.expected.size() != static_cast<size_t>(p.row_count) * g_.channels) {
-    std::printf("FATAL: model image has %zu pixels, expected %d\n", en.expected.size(), p.row_count * g_.channels);
+  if (en.expected.size() != static_cast<size_t>(p.row_count) * en.derived.columns) {
+    std::printf("FATAL: model image has %zu pixels, expected %d\n", en.expected.size(),
+                p.row_count * en.derived.columns);
     std::exit(2);
   }
 
@@ -510,24 +523,27 @@ void Bench::build_ensemble(int e) {
     angles += text;
   }
   const long nonzero = std::count_if(en.expected.begin(), en.expected.end(), [](int16_t v) { return v != 0; });
-  std::printf("ensemble %d: bank %d tag %d epoch %d set %d, angles%s, K %u FNUM %u T0 %d (%s), rows %d+%d, shift %d, "
-              "amplitude %d, model: %ld of %zu pixels nonzero, %u saturated\n",
-              e, en.bank, en.tag, en.epoch, en.coef_set, angles.c_str(), p.k, p.fnum, p.t0, en.kind.c_str(), p.first_row, p.row_count,
-              p.out_shift, amp, nonzero, en.expected.size(), en.expected_sat);
+  std::printf("ensemble %d: %s pitch, bank %d tag %d epoch %d set %d, angles%s, K %u FNUM %u T0 %d (%s), rows %d+%d, "
+              "shift %d, amplitude %d, model: %ld of %zu pixels nonzero, %u saturated\n",
+              e, p.pitch ? "half" : "full", en.bank, en.tag, en.epoch, en.coef_set, angles.c_str(), p.k, p.fnum, p.t0,
+              en.kind.c_str(), p.first_row, p.row_count, p.out_shift, amp, nonzero, en.expected.size(), en.expected_sat);
 }
 
-// Rows of [0, length) that the in-aperture taps of a band read, from the model's delays
+// Rows of [0, length) that the in-aperture taps of a band read, from the model's
+// delays, over every grid column of either pitch
 void Bench::rows_read(const Ensemble& en, int angle, int row, int length, int* low, int* high) const {
+  const cbf::Derived& d = en.derived;
   int lo = INT_MAX, hi = INT_MIN;
-  for (int j = 0; j < g_.depths; ++j) {
-    const int r = row + j;
-    const int m = cbf::half_width(en.derived, r);
-    for (int c = 0; c < g_.channels; ++c) {
-      const int32_t base = cbf::base8(cbf::tx8(cbf::tx_q23(en.derived, angle, c, r)), en.params.t0);
-      for (int d = -32; d <= 31; ++d) {
-        const int element = c + d;
-        if (element < 0 || element >= g_.channels || std::abs(d) > m) continue;
-        const int32_t t = cbf::t64(base, cbf::rx8(en.derived, r, std::abs(d)));
+  for (int depth = 0; depth < g_.depths; ++depth) {
+    const int r = row + depth;
+    const int v = cbf::half_width(d, r);
+    for (int column = 0; column < d.columns; ++column) {
+      const int32_t base = cbf::base8(cbf::tx8(cbf::tx_q23(d, angle, column, r)), en.params.t0);
+      for (int element = 0; element < g_.channels; ++element) {
+        if (!cbf::in_columns(d, element, column)) continue;
+        const int offset = cbf::offset(d, element, column);
+        if (std::abs(offset) > v) continue;
+        const int32_t t = cbf::t64(base, cbf::rx8(d, r, std::abs(offset)));
         const int n = t >> 6;
         for (int tap = 0; tap < cbf::kNumTaps; ++tap) {
           const int tap_row = n - cbf::kTapLead + tap;
@@ -557,10 +573,12 @@ void Bench::plan_ensemble(int e) {
   }
   en.first_band = static_cast<int>(bands_.size());
   en.first_pass = static_cast<int>(passes_.size());
-  const int tiles = (p.row_count + g_.tile_rows - 1) / g_.tile_rows;
+  const int tile_rows = p.pitch ? g_.tile_rows / 2 : g_.tile_rows;
+  const int halves = p.pitch ? 2 : 1;
+  const int tiles = (p.row_count + tile_rows - 1) / tile_rows;
   for (int tile = 0; tile < tiles; ++tile) {
-    const int tile_first = tile * g_.tile_rows;
-    const int tile_end = std::min(p.row_count, tile_first + g_.tile_rows);
+    const int tile_first = tile * tile_rows;
+    const int tile_end = std::min(p.row_count, tile_first + tile_rows);
     for (size_t k = 0; k < kept.size(); ++k) {
       const int a = kept[k];
       Pass pass;
@@ -583,13 +601,16 @@ void Bench::plan_ensemble(int e) {
         b.pass = static_cast<int>(passes_.size());
         b.angle = a;
         b.role = role;
+        b.pitch = p.pitch;
         b.row = p.first_row + image_row;
         b.image_row = image_row;
-        b.tile_band = (image_row % g_.tile_rows) / g_.depths;
+        b.tile_band = (image_row % tile_rows) / g_.depths;
         b.length = en.acq[a].length;
         b.output = role == kRoleLast || role == kRoleOnly;
         b.last = tile + 1 == tiles && k + 1 == kept.size() && image_row + g_.depths >= tile_end;
         rows_read(en, a, b.row, b.length, &b.low, &b.high);
+        b.need_low = b.low <= b.high ? b.low : rand_int(0, kMaxSamples - 1);
+        b.need_high = b.low <= b.high ? b.high : rand_int(0, kMaxSamples - 1);
         if (b.low <= b.high) {
           if (b.high - b.low + 1 > g_.buf_depth) {
             std::printf("FATAL: band at row %d of ensemble %d reads %d rows, more than the buffer\n", b.row, e,
@@ -599,7 +620,12 @@ void Bench::plan_ensemble(int e) {
           low = std::min(low, b.low);
           high = std::max(high, b.high);
         }
-        bands_.push_back(b);
+        // The second half releases the rows, after both halves have read them
+        for (int odd = 0; odd < halves; ++odd) {
+          b.odd = odd;
+          b.credit = b.output && odd == 0;
+          bands_.push_back(b);
+        }
       }
       pass.num_bands = static_cast<int>(bands_.size()) - pass.first_band;
       if (low <= high) {
@@ -679,6 +705,8 @@ int Bench::cfg_field(int e, int field, int index) const {
       return p.coef[index / cbf::kNumTaps][index % cbf::kNumTaps];
     case 13:
       return ens_[e].coef_set;
+    case 14:
+      return ens_[e].params.pitch;
     default:
       return 0;
   }
@@ -766,6 +794,11 @@ enum Output {
   kOutCoefLoad,
   kOutCoefEnsemble0,
   kOutCoefEnsemble1,
+  kOutPitch,
+  kOutOdd,
+  kOutNeedLow,
+  kOutNeedHigh,
+  kOutNeedEmpty,
   kOutputs
 };
 
@@ -835,21 +868,30 @@ void Bench::observe(const int* in, uint64_t aw_addr, const svBitVecVal* w_data) 
         if (ens_[b.ensemble - kTags].aborted) ++aborted_tags_reused_;
       }
       en.started = true;
-      if (b.output) {
+      if (b.credit) {
         if (credits_ <= 0) error("issued an output band without a credit");
         --credits_;
         ++en.output_issued;
         credit_owner_.push_back(b.ensemble);
       }
-      if (cycle_ - last_issue_cycle_ == g_.channels / 2) ++back_to_back_;
+      if (b.odd == 1 && (issue_next_ == 0 || bands_[issue_next_ - 1].issue_cycle < 0)) {
+        error("second half of band %d issued without its first half", issue_next_ - 1);
+      }
+      if (b.odd == 1 && en.aborted) ++second_halves_after_abort_;
+      if (cycle_ - last_issue_cycle_ == g_.channels / 2) {
+        ++back_to_back_;
+        if (b.odd == 1) ++second_halves_back_to_back_;
+        if (b.odd == 0 && last_issued_pitch_ >= 0 && b.pitch != last_issued_pitch_) ++pitch_changes_back_to_back_;
+      }
       last_issue_cycle_ = cycle_;
+      last_issued_pitch_ = b.pitch;
       in_flight_.push_back(issue_next_);
       ++issued_;
       if (issue_next_ == abort_band_) abort_at_ = cycle_ + rand_int(2, 80);
       if (verbose_ > 1) {
-        std::printf("cycle %ld: issue band %d (ens %d angle %d %s row %d tile_band %d pos_off %d rows %d..%d), "
-                    "%d credits left\n",
-                    cycle_, issue_next_, b.ensemble, b.angle, kRoleName[b.role], b.row, b.tile_band, b.pos_off,
+        std::printf("cycle %ld: issue band %d (ens %d angle %d %s row %d half %d tile_band %d pos_off %d rows "
+                    "%d..%d), %d credits left\n",
+                    cycle_, issue_next_, b.ensemble, b.angle, kRoleName[b.role], b.row, b.odd, b.tile_band, b.pos_off,
                     b.low, b.high, credits_);
       }
       ++issue_next_;
@@ -996,10 +1038,11 @@ void Bench::drain_bursts() {
 void Bench::check_ensemble(int e) {
   Ensemble& en = ens_[e];
   const cbf::EnsembleParams& p = en.params;
+  const int columns = en.derived.columns;
   int mismatches = 0, unwritten = 0, rewritten = 0;
   for (int i = 0; i < p.row_count; ++i) {
-    for (int c = 0; c < g_.channels; ++c) {
-      const size_t offset = static_cast<size_t>(i) * g_.image_row_bytes + 2 * c;
+    for (int c = 0; c < columns; ++c) {
+      const size_t offset = static_cast<size_t>(i) * en.row_bytes + 2 * c;
       const int count = std::max(en.writes[offset], en.writes[offset + 1]);
       if (count == 0 && en.aborted) continue;
       if (count == 0) {
@@ -1008,7 +1051,7 @@ void Bench::check_ensemble(int e) {
       }
       if (count > 1 && ++rewritten <= 5) error("ensemble %d pixel (row %d, column %d) written %d times", e, i, c, count);
       const int16_t seen = static_cast<int16_t>(en.image[offset] | (en.image[offset + 1] << 8));
-      const int16_t want = en.expected[static_cast<size_t>(i) * g_.channels + c];
+      const int16_t want = en.expected[static_cast<size_t>(i) * columns + c];
       if (seen != want) {
         if (++mismatches <= 8) {
           std::string sums;
@@ -1025,7 +1068,7 @@ void Bench::check_ensemble(int e) {
       }
     }
   }
-  if (mismatches) error("ensemble %d: %d of %d pixels differ from the model", e, mismatches, p.row_count * g_.channels);
+  if (mismatches) error("ensemble %d: %d of %d pixels differ from the model", e, mismatches, p.row_count * columns);
   if (unwritten) error("ensemble %d: %d pixels never written", e, unwritten);
   if (rewritten) error("ensemble %d: %d pixels written more than once", e, rewritten);
   if (!en.aborted && en.sat_seen != en.expected_sat) {
@@ -1096,17 +1139,25 @@ void Bench::drive(int* out, svBitVecVal* wr_bits) {
     out[kOutLength] = b.length;
     out[kOutPosOff] = b.pos_off;
     out[kOutLast] = b.last;
+    out[kOutPitch] = b.pitch;
+    out[kOutOdd] = b.odd;
+    out[kOutNeedEmpty] = b.low > b.high;
+    out[kOutNeedLow] = b.need_low;
+    out[kOutNeedHigh] = b.need_high;
   }
 
-  // Issue once the rows have landed and, for an output band, a credit is held
+  // Issue once the rows have landed and, for an output band, a credit is held. The
+  // first half of a half-pitch band waits until the second is prepared too, and
+  // the second half follows without a credit of its own.
   issue_wanted_ = false;
   if (issue_next_ < prep_next_) {
     const Band& b = bands_[issue_next_];
+    const bool pair_prepared = b.pitch == 0 || b.odd == 1 || issue_next_ + 1 < prep_next_;
     if (!landed(b)) {
       ++waits_rows_;
-    } else if (b.output && credits_ == 0) {
+    } else if (b.credit && credits_ == 0) {
       ++waits_credit_;
-    } else if (!chance(issue_gap_)) {
+    } else if (pair_prepared && !chance(issue_gap_)) {
       issue_wanted_ = true;
     }
   }
@@ -1196,13 +1247,15 @@ void Bench::skip_to_next(int* index) const {
   while (*index < static_cast<int>(bands_.size()) && bands_[*index].skipped) ++*index;
 }
 
-// Bands not yet offered for preparation are dropped; prepared ones are still issued
+// Bands not yet offered for preparation are dropped; prepared ones are still issued,
+// and so is the second half of a half-pitch band whose first half was offered
 void Bench::abort_ensemble(int e) {
   Ensemble& en = ens_[e];
   en.aborted = true;
   en.abort_cycle = cycle_ + 1;
   int first = prep_next_ + (prep_driven_ ? 1 : 0);
   first = std::max(first, en.first_band);
+  if (first < en.first_band + en.num_bands && bands_[first].odd == 1) ++first;
   int skipped = 0;
   for (int b = first; b < en.first_band + en.num_bands; ++b) {
     bands_[b].skipped = true;
@@ -1315,11 +1368,12 @@ int Bench::finish() {
   if (!aw_queue_.empty() || !w_queue_.empty()) {
     error("%zu bursts without all their data, %zu beats without a burst", aw_queue_.size(), w_queue_.size());
   }
-  int tiles = 0, aborted = 0, saturated = 0;
+  int tiles = 0, aborted = 0, saturated = 0, half = 0;
   for (const Ensemble& en : ens_) {
-    tiles += en.params.row_count > g_.tile_rows;
+    tiles += en.params.row_count > (en.params.pitch ? g_.tile_rows / 2 : g_.tile_rows);
     aborted += en.aborted;
     saturated += en.expected_sat > 0;
+    half += en.params.pitch;
   }
   long empty = 0;
   for (const Band& b : bands_) empty += b.low > b.high;
@@ -1330,6 +1384,9 @@ int Bench::finish() {
               bands_.size(), back_to_back_, empty, rows_landed_, stale_rows_, waits_rows_, waits_credit_, tiles,
               aborted, saturated, tags_reused_, aborted_tags_reused_, coef_loads_, coef_crossed_, done_waits_,
               ready_alone_aborted_);
+  std::printf("coverage: %d half-pitch ensembles, %ld second halves back to back, %ld second halves of an aborted "
+              "ensemble, %ld pitch changes back to back\n",
+              half, second_halves_back_to_back_, second_halves_after_abort_, pitch_changes_back_to_back_);
   std::printf("%s: %d errors, %ld cycles\n", errors_ ? "FAIL" : "PASS", errors_, cycle_);
   return errors_;
 }
@@ -1347,7 +1404,6 @@ extern "C" int dp_init(int seed, int channels, int depths, int row_beats, int be
   g.beat_channels = beat_channels;
   g.tile_rows = tile_rows;
   g.buf_depth = buf_depth;
-  g.image_row_bytes = channels * 2;
   g.tile_bands = tile_rows / depths;
   // A quarter of the reduced build's seeds run more ensembles than tags, so tags are reused
   if (ensembles <= 0) ensembles = channels >= 128 ? 3 : seed % 4 == 3 ? 11 : 6;

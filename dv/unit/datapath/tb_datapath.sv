@@ -4,7 +4,7 @@ module tb_datapath;
   import cbf_pkg::*;
 
   localparam int NUM_INPUTS = 16;
-  localparam int NUM_OUTPUTS = 28;
+  localparam int NUM_OUTPUTS = 33;
   localparam int RESET_CYCLES = 8;
 
   import "DPI-C" function int dp_init(
@@ -139,6 +139,7 @@ module tb_datapath;
     bank.image_base = {8'(dp_cfg(ensemble, 10, 0)), 32'(dp_cfg(ensemble, 9, 0))};
     for (int j = 0; j < WINDOW_TAPS; j++) bank.window[j] = apod_t'(dp_cfg(ensemble, 11, j));
     bank.coef_set = dp_cfg(ensemble, 13, 0) != 0;
+    bank.pitch = pitch_e'(dp_cfg(ensemble, 14, 0));
     return bank;
   endfunction
 
@@ -253,6 +254,11 @@ module tb_datapath;
       band.length = len_t'(out_bits[11*32+:32]);
       band.pos_off = pos_t'(out_bits[12*32+:32]);
       band.last = out_bits[13*32];
+      band.pitch = pitch_e'(out_bits[28*32]);
+      band.odd = out_bits[29*32];
+      band.need_low = row_t'(out_bits[30*32+:32]);
+      band.need_high = row_t'(out_bits[31*32+:32]);
+      band.need_empty = out_bits[32*32];
       prep_valid <= out_bits[3*32];
       prep_band  <= band;
       issue_want <= out_bits[14*32];

@@ -1,5 +1,6 @@
 // Interpolation array test: every slice and depth against the model's delay,
-// coefficient, filter and weight steps, with a channel buffer of fixed content per segment
+// coefficient, filter and weight steps and its column membership at both pitches,
+// with a channel buffer of fixed content per segment
 
 module tb_interp_slice;
   import cbf_pkg::*;
@@ -40,6 +41,13 @@ module tb_interp_slice;
     input int y,
     input int w
   );
+  import "DPI-C" function int tb_in_column(
+    input int channels,
+    input int pitch,
+    input int element,
+    input int column
+  );
+  import "DPI-C" function longint tb_weight_split_errors();
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -59,7 +67,7 @@ module tb_interp_slice;
   logic                                             out_valid;
   beat_ctx_t                                        out_ctx;
   contrib_t    [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] out_contrib;
-  col_sel_e    [NUM_CHANNELS-1:0]                   out_sel;
+  col_sel_e    [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] out_sel;
   logic                                             read_done;
 
   cbf_interp_array u_dut (
@@ -102,7 +110,7 @@ module tb_interp_slice;
 
   // Expected results, in beat order
   beat_ctx_t                                      exp_ctx_q              [         $];
-  col_sel_e  [NUM_CHANNELS-1:0]                   exp_sel_q              [         $];
+  col_sel_e  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] exp_sel_q              [         $];
   contrib_t  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] exp_contrib_q          [         $];
   block_t    [NUM_CHANNELS-1:0]                   exp_block_q            [         $];
   logic      [NUM_CHANNELS-1:0]                   exp_active_q           [         $];
@@ -115,7 +123,7 @@ module tb_interp_slice;
   int                                             bands_sent = 0;
   int                                             read_dones = 0;
   logic                                           last_read_final = 1'b0;
-  logic      [RD_LATENCY-1:0]                     final_read_r = '0;
+  logic      [  RD_LATENCY-1:0]                   final_read_r = '0;
 
   // Corners that the stimulus must reach. A filter is live when one of its taps is
   // read; the chain's extremes are six taps of -8192 or 8191 times -2048,
@@ -136,17 +144,24 @@ module tb_interp_slice;
   int                                             contrib_min = 0;
   int                                             interp_max = 0;
   int                                             interp_min = 0;
+  int                                             half_beats             [         2];
+  int                                             edge_serving           [         2];
+  int                                             need_empty_bands = 0;
+  int                                             need_tight_bands = 0;
 
   function automatic void fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
 
-  function automatic col_sel_e column_of(int ch, int pair);
-    int offset = ch - pair;
-    if (offset >= -HALF_APERTURE && offset < HALF_APERTURE) return COL_LOW;
-    if (offset - NUM_PAIRS >= -HALF_APERTURE && offset - NUM_PAIRS < HALF_APERTURE) return COL_HIGH;
-    return COL_IDLE;
+  // Column of a channel from the model's membership of the pair's two grid columns
+  function automatic col_sel_e column_of(int ch, int pair, int pitch, int odd);
+    int low_column = (pitch == 0) ? pair : 2 * pair + odd;
+    int high_column = (pitch == 0) ? pair + NUM_PAIRS : 2 * (pair + NUM_PAIRS) + odd;
+    bit low = tb_in_column(NUM_CHANNELS, pitch, ch, low_column) != 0;
+    bit high = tb_in_column(NUM_CHANNELS, pitch, ch, high_column) != 0;
+    if (low && high) fail($sformatf("channel %0d in both columns of pair %0d", ch, pair));
+    return low ? COL_LOW : high ? COL_HIGH : COL_IDLE;
   endfunction
 
   function automatic int rand_range(int low, int high);
@@ -184,6 +199,7 @@ module tb_interp_slice;
   function automatic void expect_beat();
     beat_ctx_t ctx = in_ctx;
     col_sel_e [NUM_CHANNELS-1:0] sel;
+    col_sel_e [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] depth_sel;
     contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] contrib;
     block_t [NUM_CHANNELS-1:0] block;
     logic [NUM_CHANNELS-1:0] active;
@@ -195,8 +211,12 @@ module tb_interp_slice;
       int first_row;
       int first_pos;
       int rows[NUM_DEPTHS];
-      sel[ch] = column_of(ch, int'(ctx.pair));
+      sel[ch] = column_of(ch, int'(ctx.pair), int'(ctx.band.pitch), int'(ctx.band.odd));
       active[ch] = sel[ch] != COL_IDLE;
+      if (active[ch] && (ch - int'(ctx.pair) - ((sel[ch] == COL_HIGH) ? NUM_PAIRS : 0)
+                         == (ctx.band.odd ? HALF_APERTURE : -HALF_APERTURE))) begin
+        edge_serving[ctx.band.odd]++;
+      end
       block[ch] = '0;
       for (int depth = 0; depth < NUM_DEPTHS; depth++) contrib[depth][ch] = '0;
       if (!active[ch]) continue;
@@ -250,8 +270,10 @@ module tb_interp_slice;
         widest_span = rows[NUM_DEPTHS-1] - rows[0] + NUM_TAPS;
       end
     end
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) depth_sel[depth] = sel;
+    half_beats[ctx.band.odd]++;
     exp_ctx_q.push_back(ctx);
-    exp_sel_q.push_back(sel);
+    exp_sel_q.push_back(depth_sel);
     exp_contrib_q.push_back(contrib);
     exp_block_q.push_back(block);
     exp_active_q.push_back(active);
@@ -262,18 +284,21 @@ module tb_interp_slice;
   // Delays of one beat: each column's base and each ring position's receive delay
   // rise by at most half a sample per depth, as the geometry guarantees. The steepest
   // slope adds one extra step of 1/256 to each, as rounding can.
-  function automatic void make_delays(int length, int slope_mode);
+  function automatic void make_delays(int length, int slope_mode, bit outside,
+                                      output base_t [NUM_DEPTHS-1:0][1:0] base_out,
+                                      output dly_entry_t [APERTURE-1:0][NUM_DEPTHS-1:0] ring_out);
     int target;
     int rx_start;
     int pick = int'($urandom % 20);
-    if (pick < 12) target = rand_range(-12, length + 12);
+    if (outside) target = (pick < 10) ? rand_range(-4300, -40) : rand_range(length + 40, 11200);
+    else if (pick < 12) target = rand_range(-12, length + 12);
     else if (pick < 17) target = rand_range(-200, length + 200);
     else target = rand_range(-4300, 11200);
     rx_start = rand_range(0, 3000 << RX_FRAC);
     for (int col = 0; col < 2; col++) begin
       int base = (target << RX_FRAC) - rx_start - (20 << RX_FRAC) + rand_range(-512, 512);
       for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        in_base[depth][col] = base_t'(base);
+        base_out[depth][col] = base_t'(base);
         case (slope_mode)
           0: base += rand_range(0, STEP_MAX);
           1: base += STEP_MAX + ((depth == 0) ? 1 : 0);
@@ -284,8 +309,8 @@ module tb_interp_slice;
     for (int ring = 0; ring < APERTURE; ring++) begin
       int rx = rx_start + rand_range(0, 40 << RX_FRAC);
       for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-        in_ring[ring][depth].rx = rx_t'(rx);
-        in_ring[ring][depth].weight = apod_t'(weight_value());
+        ring_out[ring][depth].rx = rx_t'(rx);
+        ring_out[ring][depth].weight = apod_t'(weight_value());
         case (slope_mode)
           0: rx += rand_range(0, STEP_MAX);
           1: rx += STEP_MAX + ((depth == 0) ? 1 : 0);
@@ -349,36 +374,103 @@ module tb_interp_slice;
     return len_t'(rand_range(1, 600));
   endfunction
 
-  // Stimulus: bands of NUM_PAIRS beats, mostly back to back
-  task automatic run_band(int slope_mode, int beats);
+  // Beats of a band planned ahead, both halves of a half-pitch band
+  base_t      [NUM_DEPTHS-1:0][           1:0] plan_base[2][NUM_PAIRS];
+  dly_entry_t [  APERTURE-1:0][NUM_DEPTHS-1:0] plan_ring[2][NUM_PAIRS];
+
+  // Rows inside [0, L) that the taps of the beat's weighted, serving slices read
+  function automatic void widen_rows(
+      int length, int pair, int pitch, int odd, input base_t [NUM_DEPTHS-1:0][1:0] base,
+      input dly_entry_t [APERTURE-1:0][NUM_DEPTHS-1:0] ring, inout int low, inout int high);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      col_sel_e sel = column_of(ch, pair, pitch, odd);
+      if (sel == COL_IDLE) continue;
+      for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+        int t;
+        int first;
+        int last;
+        if (ring[ch%APERTURE][depth].weight == '0) continue;
+        t = tb_t64(int'(base[depth][sel==COL_HIGH]), int'(ring[ch%APERTURE][depth].rx));
+        first = (t >>> DELAY_FRAC) - TAP_LEAD;
+        last = first + NUM_TAPS - 1;
+        if (first < 0) first = 0;
+        if (last > length - 1) last = length - 1;
+        if (first > last) continue;
+        if (first < low) low = first;
+        if (last > high) high = last;
+      end
+    end
+  endfunction
+
+  // Stimulus: bands of NUM_PAIRS beats, mostly back to back. A half-pitch band is
+  // two such half-bands that differ only in odd, and both carry the rows of the
+  // whole band, exactly as their taps need them or with some rows to spare. Some
+  // bands lie wholly before time zero or past the acquisition and read no row.
+  task automatic run_band(int slope_mode, int beats, int pitch);
     band_t band;
+    int halves = (pitch == 0) ? 1 : 2;
+    bit outside = ($urandom % 16) == 0;
+    int low = MAX_SAMPLES;
+    int high = -1;
     band.bank      = 1'($urandom);
     band.tag       = tag_t'($urandom);
     band.angle     = ANGLE_W'($urandom);
     band.role      = role_e'($urandom % 4);
+    band.pitch     = pitch_e'(pitch);
+    band.odd       = 1'b0;
     band.row       = row_t'($urandom);
     band.img_row   = row_t'($urandom);
     band.tile_band = tile_band_t'($urandom);
     band.length    = band_length();
     band.pos_off   = pos_t'($urandom);
     band.last      = 1'($urandom);
-    for (int pair = 0; pair < beats; pair++) begin
-      @(negedge clk);
-      in_valid = 1'b1;
-      in_ctx.band = band;
-      in_ctx.pair = pair_t'(pair);
-      in_ctx.first = pair == 0;
-      in_ctx.final_cycle = pair == NUM_PAIRS - 1;
-      make_delays(int'(band.length), slope_mode);
-      expect_beat();
+    for (int odd = 0; odd < halves; odd++) begin
+      for (int pair = 0; pair < beats; pair++) begin
+        make_delays(int'(band.length), slope_mode, outside, plan_base[odd][pair],
+                    plan_ring[odd][pair]);
+        widen_rows(int'(band.length), pair, pitch, odd, plan_base[odd][pair], plan_ring[odd][pair],
+                   low, high);
+      end
     end
-    if (beats < NUM_PAIRS) return;
-    bands_sent++;
-    @(negedge clk);
-    in_valid = 1'b0;
-    in_ring  = '0;
-    in_base  = '0;
-    if (($urandom % 4) == 0) repeat (rand_range(1, 5)) @(negedge clk);
+    if (low > high) begin
+      band.need_empty = 1'b1;
+      band.need_low   = row_t'($urandom);
+      band.need_high  = row_t'($urandom);
+      need_empty_bands++;
+    end else begin
+      band.need_empty = 1'b0;
+      if (($urandom % 2) == 0) begin
+        need_tight_bands++;
+      end else begin
+        low  = (low > 3) ? low - rand_range(0, 3) : 0;
+        high = (high + 3 < int'(band.length)) ? high + rand_range(0, 3) : int'(band.length) - 1;
+      end
+      band.need_low  = row_t'(low);
+      band.need_high = row_t'(high);
+    end
+
+    for (int odd = 0; odd < halves; odd++) begin
+      band.odd = 1'(odd);
+      for (int pair = 0; pair < beats; pair++) begin
+        @(negedge clk);
+        in_valid = 1'b1;
+        in_ctx.band = band;
+        in_ctx.pair = pair_t'(pair);
+        in_ctx.first = pair == 0;
+        in_ctx.final_cycle = pair == NUM_PAIRS - 1;
+        in_base = plan_base[odd][pair];
+        in_ring = plan_ring[odd][pair];
+        expect_beat();
+      end
+      if (beats < NUM_PAIRS) return;
+      bands_sent++;
+      if (odd + 1 < halves && ($urandom % 4) != 0) continue;
+      @(negedge clk);
+      in_valid = 1'b0;
+      in_ring  = '0;
+      in_base  = '0;
+      if (($urandom % 4) == 0) repeat (rand_range(1, 5)) @(negedge clk);
+    end
   endtask
 
   // Checker
@@ -390,8 +482,8 @@ module tb_interp_slice;
       // Read done comes with the band's last window, not with its request
       last_read_final = 1'b0;
       if (read_done !== final_read_r[RD_LATENCY-1]) begin
-        fail($sformatf("o_read_done %0b, last window returned %0b", read_done,
-                       final_read_r[RD_LATENCY-1]));
+        fail($sformatf(
+             "o_read_done %0b, last window returned %0b", read_done, final_read_r[RD_LATENCY-1]));
       end
       if (read_done) read_dones++;
       if (rd_valid) begin
@@ -415,7 +507,7 @@ module tb_interp_slice;
           fail("o_valid with no beat in flight");
         end else begin
           automatic beat_ctx_t ctx = exp_ctx_q.pop_front();
-          automatic col_sel_e [NUM_CHANNELS-1:0] sel = exp_sel_q.pop_front();
+          automatic col_sel_e [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] sel = exp_sel_q.pop_front();
           automatic
           contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0]
           contrib = exp_contrib_q.pop_front();
@@ -424,14 +516,18 @@ module tb_interp_slice;
             fail($sformatf("latency %0d, expected %0d", cycle - sent, LATENCY));
           if (out_ctx !== ctx) fail($sformatf("context %h, expected %h", out_ctx, ctx));
           for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-            if (out_sel[ch] !== sel[ch]) begin
-              fail($sformatf(
-                   "pair %0d channel %0d select %0d, expected %0d",
-                   ctx.pair,
-                   ch,
-                   out_sel[ch],
-                   sel[ch]
-                   ));
+            for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+              if (out_sel[depth][ch] !== sel[depth][ch]) begin
+                fail($sformatf(
+                     "pair %0d half %0d channel %0d depth %0d select %0d, expected %0d",
+                     ctx.pair,
+                     ctx.band.odd,
+                     ch,
+                     depth,
+                     out_sel[depth][ch],
+                     sel[depth][ch]
+                     ));
+              end
             end
             for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
               if (out_contrib[depth][ch] !== contrib[depth][ch]) begin
@@ -475,6 +571,16 @@ module tb_interp_slice;
       phase_random_live[phase] = 0;
     end
     find_extremes();
+    half_beats   = '{0, 0};
+    edge_serving = '{0, 0};
+
+    // The slice's weight split against the contract's product, for every
+    // interpolated sample and weight
+    begin
+      automatic longint split_errors = tb_weight_split_errors();
+      if (split_errors != 0)
+        fail($sformatf("weight split differs from the contract %0d times", split_errors));
+    end
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -482,7 +588,9 @@ module tb_interp_slice;
     for (int segment = 0; segment < SEGMENTS; segment++) begin
       @(negedge clk);
       fill_segment(segment);
-      for (int band = 0; band < BANDS_PER_SEGMENT; band++) run_band(int'($urandom % 3), NUM_PAIRS);
+      for (int band = 0; band < BANDS_PER_SEGMENT; band++) begin
+        run_band(int'($urandom % 3), NUM_PAIRS, int'($urandom % 2));
+      end
       repeat (LATENCY + 4) @(negedge clk);
       if (exp_ctx_q.size() != 0)
         fail($sformatf("%0d beats missing after segment", exp_ctx_q.size()));
@@ -490,7 +598,7 @@ module tb_interp_slice;
 
     // Reset in the middle of a band: nothing of it may come out afterwards
     fill_segment(0);
-    run_band(0, NUM_PAIRS / 2);
+    run_band(0, NUM_PAIRS / 2, 0);
     @(negedge clk);
     rst_n = 1'b0;
     in_valid = 1'b0;
@@ -498,7 +606,7 @@ module tb_interp_slice;
     rst_n = 1'b1;
     flush_expected();
     repeat (LATENCY + 4) @(negedge clk);
-    run_band(0, NUM_PAIRS);
+    run_band(0, NUM_PAIRS, 1);
     repeat (LATENCY + 4) @(negedge clk);
 
     // Every corner reached
@@ -532,6 +640,19 @@ module tb_interp_slice;
     end
     if (read_dones != bands_sent)
       fail($sformatf("%0d read done pulses for %0d bands", read_dones, bands_sent));
+    if (half_beats[1] == 0) fail("no beat of a second half-band");
+    if (edge_serving[0] == 0 || edge_serving[1] == 0) begin
+      fail($sformatf(
+           "aperture edges served %0d times at half 0 and %0d at half 1",
+           edge_serving[0],
+           edge_serving[1]
+           ));
+    end
+    if (need_empty_bands == 0 || need_tight_bands == 0) begin
+      fail($sformatf(
+           "%0d bands without rows, %0d with exactly their rows", need_empty_bands, need_tight_bands
+           ));
+    end
 
     $display(
         "interp_slice: %0d beats of %0d bands checked at %0d channels x %0d depths, latency %0d",
@@ -541,6 +662,10 @@ module tb_interp_slice;
         taps_read, taps_before_zero, taps_past_length, window_wraps, widest_span);
     $display("  interpolated %0d to %0d, contributions %0d to %0d", interp_min, interp_max,
              contrib_min, contrib_max);
+    $display("  beats of half 0 %0d, half 1 %0d; aperture edges served %0d and %0d", half_beats[0],
+             half_beats[1], edge_serving[0], edge_serving[1]);
+    $display("  bands without rows %0d, with exactly their rows %0d", need_empty_bands,
+             need_tight_bands);
     $display("  live filters under random coefficients: phase 0 %0d, 32 %0d, 33 %0d, 63 %0d",
              phase_random_live[0], phase_random_live[NUM_PHASES/2],
              phase_random_live[NUM_PHASES/2+1], phase_random_live[NUM_PHASES-1]);

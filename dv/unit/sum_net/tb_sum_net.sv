@@ -1,4 +1,5 @@
-// Summing network test: random contributions and column tags against a direct sum
+// Summing network test: random contributions and column tags against a direct sum.
+// The array's tag patterns of both pitches come from the model's column membership.
 
 module tb_sum_net;
   import cbf_pkg::*;
@@ -6,15 +7,22 @@ module tb_sum_net;
   localparam int LATENCY = SUM_LATENCY;
   localparam int BEATS = 6000;
 
-  logic                                           clk = 1'b0;
-  logic                                           rst_n;
-  logic                                           in_valid;
-  beat_ctx_t                                      in_ctx;
-  contrib_t  [  NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] in_contrib;
-  col_sel_e  [NUM_CHANNELS-1:0]                   in_sel;
-  logic                                           out_valid;
-  beat_ctx_t                                      out_ctx;
-  tree_t     [  NUM_DEPTHS-1:0][             1:0] out_sum;
+  import "DPI-C" function int tb_in_column(
+    input int channels,
+    input int pitch,
+    input int element,
+    input int column
+  );
+
+  logic                                         clk = 1'b0;
+  logic                                         rst_n;
+  logic                                         in_valid;
+  beat_ctx_t                                    in_ctx;
+  contrib_t  [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] in_contrib;
+  col_sel_e  [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] in_sel;
+  logic                                         out_valid;
+  beat_ctx_t                                    out_ctx;
+  tree_t     [NUM_DEPTHS-1:0][             1:0] out_sum;
 
   always #1 clk = ~clk;
 
@@ -95,24 +103,42 @@ module tb_sum_net;
     end
   end
 
-  // Column tags: the array's own pattern for a pair, or a random one with at most
+  // Column tags of one depth: the array's pattern for a pair and half, with the
+  // grid columns of the pair taken from the model, or a random one with at most
   // APERTURE slices per column
-  function automatic void make_sel(input int pair, input int mode,
+  int pattern_low [2] = '{0, 0};
+  int pattern_high[2] = '{0, 0};
+
+  function automatic void array_sel(input int pair, input int pitch, input int odd,
+                                    output col_sel_e sel[NUM_CHANNELS]);
+    int low_column = (pitch == 0) ? pair : 2 * pair + odd;
+    int high_column = (pitch == 0) ? pair + NUM_PAIRS : 2 * (pair + NUM_PAIRS) + odd;
+    for (int e = 0; e < NUM_CHANNELS; e++) begin
+      bit low = tb_in_column(NUM_CHANNELS, pitch, e, low_column) != 0;
+      bit high = tb_in_column(NUM_CHANNELS, pitch, e, high_column) != 0;
+      if (low && high) begin
+        $error("element %0d lies in both columns of pair %0d, pitch %0d, half %0d", e, pair, pitch,
+               odd);
+        errors++;
+      end
+      sel[e] = low ? COL_LOW : high ? COL_HIGH : COL_IDLE;
+      if (low) pattern_low[odd]++;
+      if (high) pattern_high[odd]++;
+    end
+  endfunction
+
+  function automatic void make_sel(input int pair, input int mode, input int pitch, input int odd,
                                    output col_sel_e sel[NUM_CHANNELS]);
     int low = 0;
     int high = 0;
+    if (mode == 0) begin
+      array_sel(pair, pitch, odd, sel);
+      return;
+    end
     for (int e = 0; e < NUM_CHANNELS; e++) begin
-      int d = e - pair;
-      if (mode == 0) begin
-        if (d >= -HALF_APERTURE && d < HALF_APERTURE) sel[e] = COL_LOW;
-        else if (d - NUM_PAIRS >= -HALF_APERTURE && d - NUM_PAIRS < HALF_APERTURE)
-          sel[e] = COL_HIGH;
-        else sel[e] = COL_IDLE;
-      end else begin
-        sel[e] = col_sel_e'(rand_below(3));
-        if (sel[e] == COL_LOW && ++low > APERTURE) sel[e] = COL_IDLE;
-        if (sel[e] == COL_HIGH && ++high > APERTURE) sel[e] = COL_IDLE;
-      end
+      sel[e] = col_sel_e'(rand_below(3));
+      if (sel[e] == COL_LOW && ++low > APERTURE) sel[e] = COL_IDLE;
+      if (sel[e] == COL_HIGH && ++high > APERTURE) sel[e] = COL_IDLE;
     end
   endfunction
 
@@ -125,15 +151,32 @@ module tb_sum_net;
     endcase
   endfunction
 
-  task automatic send_beat(input int pair, input int sel_mode, input int value_mode);
-    col_sel_e sel[NUM_CHANNELS];
-    col_sel_e [NUM_CHANNELS-1:0] sel_packed;
+  // Tag modes: 0 the array's pattern at every depth, 1 random and the same at every
+  // depth, 2 random per depth, 3 the array's pattern of another pair per depth.
+  // The array drives the same tags at every depth, but each depth's trees must
+  // take only their own copy.
+  task automatic send_beat(input int pair, input int sel_mode, input int value_mode,
+                           input int pitch, input int odd);
+    col_sel_e sel[NUM_DEPTHS][NUM_CHANNELS];
+    col_sel_e [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] sel_packed;
     contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] contrib;
     beat_ctx_t ctx;
     expect_t e;
-    make_sel(pair, sel_mode, sel);
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      case (sel_mode)
+        0: make_sel(pair, 0, pitch, odd, sel[d]);
+        1: begin
+          if (d == 0) make_sel(pair, 1, pitch, odd, sel[d]);
+          else sel[d] = sel[0];
+        end
+        2: make_sel(pair, 1, pitch, odd, sel[d]);
+        default: make_sel(rand_below(NUM_PAIRS), 0, 1, rand_below(2), sel[d]);
+      endcase
+    end
     ctx = beat_ctx_t'({next_rand(), next_rand()});
     ctx.pair = pair_t'(pair);
+    ctx.band.pitch = pitch_e'(pitch);
+    ctx.band.odd = 1'(odd);
     e.ctx = ctx;
     e.cycle = cycle;
     for (int d = 0; d < NUM_DEPTHS; d++) begin
@@ -141,15 +184,17 @@ module tb_sum_net;
       e.total[d][1] = 0;
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         contrib[d][ch] = make_contrib(value_mode);
-        if (sel[ch] == COL_LOW) e.total[d][0] += longint'(contrib[d][ch]);
-        if (sel[ch] == COL_HIGH) e.total[d][1] += longint'(contrib[d][ch]);
+        if (sel[d][ch] == COL_LOW) e.total[d][0] += longint'(contrib[d][ch]);
+        if (sel[d][ch] == COL_HIGH) e.total[d][1] += longint'(contrib[d][ch]);
       end
       for (int t = 0; t < 2; t++) begin
         if (e.total[d][t] > max_sum) max_sum = e.total[d][t];
         if (e.total[d][t] < min_sum) min_sum = e.total[d][t];
       end
     end
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) sel_packed[ch] = sel[ch];
+    for (int d = 0; d < NUM_DEPTHS; d++) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) sel_packed[d][ch] = sel[d][ch];
+    end
     in_sel     <= sel_packed;
     in_valid   <= 1'b1;
     in_ctx     <= ctx;
@@ -168,25 +213,32 @@ module tb_sum_net;
     in_valid   = 1'b0;
     in_ctx     = '0;
     in_contrib = '0;
-    in_sel     = '{default: COL_IDLE};
+    in_sel     = '{default: '{default: COL_IDLE}};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Extremes: every selected slice at the most negative, then the most positive value
-    for (int p = 0; p < NUM_PAIRS; p++) send_beat(p, 0, 1);
-    for (int p = 0; p < NUM_PAIRS; p++) send_beat(p, 0, 2);
+    // Extremes: every selected slice at the most negative, then the most positive
+    // value, over a full-pitch band and both halves of a half-pitch band
+    for (int value_mode = 1; value_mode <= 2; value_mode++) begin
+      for (int p = 0; p < NUM_PAIRS; p++) send_beat(p, 0, value_mode, 0, 0);
+      for (int odd = 0; odd < 2; odd++) begin
+        for (int p = 0; p < NUM_PAIRS; p++) send_beat(p, 0, value_mode, 1, odd);
+      end
+    end
 
     // Random beats, mostly back to back
     for (int n = 0; n < BEATS; n++) begin
-      send_beat(rand_below(NUM_PAIRS), rand_below(2), rand_below(4) == 0 ? rand_below(4) : 0);
+      automatic int pitch = rand_below(2);
+      send_beat(rand_below(NUM_PAIRS), rand_below(4), rand_below(4) == 0 ? rand_below(4) : 0, pitch,
+                pitch * rand_below(2));
       // Idle cycles carry junk that must not reach the sums
       if (rand_below(8) == 0) begin
         repeat (1 + rand_below(
             3
         )) begin
           in_valid   <= 1'b0;
-          in_sel     <= '{default: COL_HIGH};
+          in_sel     <= '{default: '{default: COL_HIGH}};
           in_contrib <= '{default: contrib_t'(next_rand())};
           @(posedge clk);
         end
@@ -200,6 +252,14 @@ module tb_sum_net;
       errors++;
     end
     $display("sum_net: %0d beats checked, sums from %0d to %0d", beats_out, min_sum, max_sum);
+    $display("  array pattern slices per column: half 0 low %0d high %0d, half 1 low %0d high %0d",
+             pattern_low[0], pattern_high[0], pattern_low[1], pattern_high[1]);
+    // The columns of the second half take the element at +HALF_APERTURE and not the
+    // one at -HALF_APERTURE, which only the model's membership tells apart here
+    if (pattern_low[1] == 0 || pattern_high[1] == 0) begin
+      $error("no half-pitch beat of the second half with the array's pattern");
+      errors++;
+    end
     // A full aperture of the most negative contribution is the extreme of the format
     if (min_sum != -(longint'(APERTURE) << (CONTRIB_W - 1))) begin
       $error("the most negative column sum was not reached");
