@@ -1,7 +1,9 @@
 // Compound accumulator: sums the column sums of every angle of a tile
 //
 // The tile sits in single-port RAM banks as pair words, one per band and column
-// pair, holding both columns of the pair at every depth. Each beat reads its pair
+// pair, holding both columns of the pair at every depth. A half-pitch tile has half
+// the bands and two half-bands per band, so the half-band bit takes the place of the
+// band index's top bit and the tile keeps its words. Each beat reads its pair
 // word, adds the tree sums in two stages (low 24 bits, then the carry into the top)
 // and writes the result back RMW_DIST cycles after the read, in another bank.
 // Pairs map to banks in runs of RMW_DIST, so the reads of one beat and the
@@ -78,11 +80,16 @@ module cbf_compound
     return (DEEP > 1) ? int'(deep) : 0;
   endfunction
 
-  function automatic place_t place_of(input tile_band_t tile_band, input pair_t pair);
+  function automatic place_t place_of(input tile_band_t tile_band, input pitch_e pitch,
+                                      input logic odd, input pair_t pair);
     logic [WORD_W-1:0] word;
     int line;
     place_t place;
-    word = {tile_band, pair[SPAN_W-1:0]};
+    if (pitch == PITCH_HALF) begin
+      word = {tile_band[TILE_BAND_W-2:0], odd, pair[SPAN_W-1:0]};
+    end else begin
+      word = {tile_band, pair[SPAN_W-1:0]};
+    end
     line = int'(word) % BANK_LINES;
     place.line.bank = bank_t'(int'(pair) / BANK_SPAN);
     place.line.deep = deep_t'(line / RAM_DEPTH);
@@ -113,7 +120,7 @@ module cbf_compound
   always_ff @(posedge i_clk) begin
     s1_ctx_r   <= i_ctx;
     s1_sum_r   <= i_sum;
-    s1_place_r <= place_of(i_ctx.band.tile_band, i_ctx.pair);
+    s1_place_r <= place_of(i_ctx.band.tile_band, i_ctx.band.pitch, i_ctx.band.odd, i_ctx.pair);
     s1_read_r  <= role_reads(i_ctx.band.role);
   end
 
@@ -309,6 +316,9 @@ module cbf_compound
   if (BANK_LINES % RAM_DEPTH != 0 || LINE_BITS != FOLD * PAIR_BITS) begin : g_bad_lines
     $error("cbf_compound: pair words do not tile the RAM lines");
   end
+  if (2 * HALF_TILE_BANDS != TILE_BANDS) begin : g_bad_half_tile
+    $error("cbf_compound: a half-pitch tile must hold half the bands of a full one");
+  end
 
   // Write-back still in flight in each stage
   function automatic logic pending_write(input logic valid, input role_e role,
@@ -365,6 +375,17 @@ module cbf_compound
       i_ctx.final_cycle
   ))
   else $error("cbf_compound: beat of pair %0d without its band start", i_ctx.pair);
+
+  // A half-pitch tile has HALF_TILE_BANDS bands, and a full-pitch band has no second half
+  a_half_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_ctx.band.pitch == PITCH_HALF |-> int'(i_ctx.band.tile_band) < HALF_TILE_BANDS)
+  else $error("cbf_compound: half-pitch band %0d outside its tile", i_ctx.band.tile_band);
+
+  a_full_even :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_ctx.band.pitch == PITCH_FULL |-> !i_ctx.band.odd)
+  else $error("cbf_compound: full-pitch band with its half-band bit set");
 
   a_output_role :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,8 +2,9 @@
 //
 // Each beat's pixels take the bank's output shift in one stage, are shifted in the
 // next and rounded and saturated to int16 in the third, then written into the band
-// buffer of their band. Full buffers are drained in arrival order as bursts on the
-// write request interface, W beats following their AW in the same order. A burst is
+// buffer of their band. A half-pitch band fills one buffer from both of its
+// half-bands. Full buffers are drained in arrival order as bursts on the write
+// request interface, W beats following their AW in the same order. A burst is
 // started by raising its AW and is always completed. An abort marks its tag until
 // the handshake of the ensemble's done releases the tag. While the mark holds, the
 // tag's bursts that have not started are dropped, and so is every band of the tag
@@ -13,49 +14,51 @@
 module cbf_out
   import cbf_pkg::*;
 #(
-    localparam int SAT_COUNT_W = $clog2(2 * NUM_DEPTHS + 1)
+    localparam int BEAT_SAT_W = $clog2(2 * NUM_DEPTHS + 1)
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_valid,
-    input  beat_ctx_t                        i_ctx,
-    input  acc_t      [ NUM_DEPTHS-1:0][1:0] i_pix,
-    input  shift_t    [            1:0]      i_out_shift,
-    input  addr_t     [            1:0]      i_image_base,
-    input  logic                             i_abort_valid,
-    input  tag_t                             i_abort_tag,
-    input  logic                             i_done_valid,
-    input  logic                             i_done_ready,
-    input  tag_t                             i_done_tag,
-    output logic                             o_aw_valid,
-    input  logic                             i_aw_ready,
-    output addr_t                            o_aw_addr,
-    output logic      [  AXI_LEN_W-1:0]      o_aw_len,
-    output tag_t                             o_aw_tag,
-    output logic                             o_aw_final,
-    output logic                             o_w_valid,
-    input  logic                             i_w_ready,
-    output beat_t                            o_w_data,
-    output logic                             o_w_last,
-    output logic                             o_credit,
-    output logic                             o_sat_valid,
-    output tag_t                             o_sat_tag,
-    output logic      [SAT_COUNT_W-1:0]      o_sat_count
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_valid,
+    input  beat_ctx_t                       i_ctx,
+    input  acc_t      [NUM_DEPTHS-1:0][1:0] i_pix,
+    input  shift_t    [           1:0]      i_out_shift,
+    input  addr_t     [           1:0]      i_image_base,
+    input  logic                            i_abort_valid,
+    input  tag_t                            i_abort_tag,
+    input  logic                            i_done_valid,
+    input  logic                            i_done_ready,
+    input  tag_t                            i_done_tag,
+    output logic                            o_aw_valid,
+    input  logic                            i_aw_ready,
+    output addr_t                           o_aw_addr,
+    output logic      [ AXI_LEN_W-1:0]      o_aw_len,
+    output tag_t                            o_aw_tag,
+    output logic                            o_aw_final,
+    output logic                            o_w_valid,
+    input  logic                            i_w_ready,
+    output beat_t                           o_w_data,
+    output logic                            o_w_last,
+    output logic                            o_credit,
+    output logic                            o_sat_valid,
+    output tag_t                            o_sat_tag,
+    output logic      [BEAT_SAT_W-1:0]      o_sat_count
 );
 
-  // Band and burst geometry
-  localparam int NUM_BUFFERS = 4;
+  // Band and burst geometry. A half-pitch band has twice the bytes in twice the
+  // bursts of the same length.
+  localparam int NUM_BUFFERS = OUT_BUFFERS;
   localparam int BUF_W = $clog2(NUM_BUFFERS);
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int BAND_BYTES = NUM_DEPTHS * IMG_ROW_BYTES;
   localparam int BAND_BEATS = BAND_BYTES / BEAT_BYTES;
   localparam int BURST_LEN = (BAND_BEATS < MAX_BURST) ? BAND_BEATS : MAX_BURST;
   localparam int BAND_BURSTS = BAND_BEATS / BURST_LEN;
+  localparam int HALF_BAND_BURSTS = 2 * BAND_BURSTS;
   localparam int BURST_BYTES = BURST_LEN * BEAT_BYTES;
-  localparam int BAND_BEAT_W = (BAND_BEATS > 1) ? $clog2(BAND_BEATS) : 1;
-  localparam int BURST_W = $clog2(BAND_BURSTS + 1);  // 0 to BAND_BURSTS
+  localparam int BAND_BEAT_W = $clog2(2 * BAND_BEATS);
+  localparam int BURST_W = $clog2(HALF_BAND_BURSTS + 1);  // 0 to HALF_BAND_BURSTS
   localparam int BURST_BEAT_W = (BURST_LEN > 1) ? $clog2(BURST_LEN) : 1;
-  localparam int PENDING_W = $clog2(NUM_BUFFERS * BAND_BURSTS + 1);
+  localparam int PENDING_W = $clog2(NUM_BUFFERS * HALF_BAND_BURSTS + 1);
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int BASE_ALIGN = 4096;
 
@@ -119,7 +122,8 @@ module cbf_out
   logic      [    ADDR_LO_W-1:0] f0_row_offset;
   logic      [$clog2(ACC_W)-1:0] f0_round_bit  [NUM_DEPTHS];
 
-  assign f0_row_offset = ADDR_LO_W'(f0_ctx_r.band.img_row) << ROW_SHIFT;
+  assign f0_row_offset = ADDR_LO_W'(f0_ctx_r.band.img_row) <<
+      (f0_ctx_r.band.pitch == PITCH_HALF ? ROW_SHIFT + 1 : ROW_SHIFT);
 
   always_comb begin
     for (int d = 0; d < NUM_DEPTHS; d++) begin
@@ -197,13 +201,13 @@ module cbf_out
   end
 
   // Saturation report
-  logic [SAT_COUNT_W-1:0] f2_sat_count;
+  logic [BEAT_SAT_W-1:0] f2_sat_count;
 
   always_comb begin
     f2_sat_count = '0;
     for (int d = 0; d < NUM_DEPTHS; d++) begin
       for (int t = 0; t < 2; t++) begin
-        f2_sat_count += SAT_COUNT_W'(f2_sat_r[d][t]);
+        f2_sat_count += BEAT_SAT_W'(f2_sat_r[d][t]);
       end
     end
   end
@@ -233,9 +237,12 @@ module cbf_out
   tag_t                band_tag;
   logic                start_dropped;
 
+  // A band takes its buffer with its first beat and moves the fill pointer on with
+  // its last, which at half pitch are the first of h = 0 and the last of h = 1
   assign release_valid = i_done_valid && i_done_ready;
-  assign band_start = f2_valid_r && f2_ctx_r.first;
-  assign band_end = f2_valid_r && f2_ctx_r.final_cycle;
+  assign band_start = f2_valid_r && f2_ctx_r.first && !f2_ctx_r.band.odd;
+  assign band_end = f2_valid_r && f2_ctx_r.final_cycle &&
+      (f2_ctx_r.band.pitch == PITCH_FULL || f2_ctx_r.band.odd);
   assign band_tag = f2_ctx_r.band.tag;
   assign start_dropped = aborted_r[band_tag] || (i_abort_valid && i_abort_tag == band_tag);
 
@@ -260,6 +267,7 @@ module cbf_out
   logic                        aw_done_r     [NUM_BUFFERS];
   tag_t                        tag_r         [NUM_BUFFERS];
   logic                        last_r        [NUM_BUFFERS];
+  pitch_e                      pitch_r       [NUM_BUFFERS];
   addr_t                       addr_r        [NUM_BUFFERS];
   buf_idx_t                    fill_ptr_r;
   buf_idx_t                    aw_ptr_r;
@@ -277,19 +285,25 @@ module cbf_out
   logic                        w_burst_end;
   logic                        release_buf;
   beat_t                       w_data_nxt;
+  logic                        ready_valid;
+  buf_idx_t                    ready_buf;
 
-  cbf_out_buf #(
-      .NUM_BUFFERS(NUM_BUFFERS)
-  ) u_buf (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_wr_valid(f2_valid_r),
-      .i_wr_buf  (fill_ptr_r),
-      .i_wr_pair (f2_ctx_r.pair),
-      .i_wr_pix  (f2_pix_r),
-      .i_rd_buf  (w_ptr_r),
-      .i_rd_beat (BAND_BEAT_W'(int'(w_burst_r) * BURST_LEN + int'(w_beat_r))),
-      .o_rd_data (w_data_nxt)
+  cbf_out_buf u_buf (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_valid   (f2_valid_r),
+      .i_wr_buf     (fill_ptr_r),
+      .i_wr_pair    (f2_ctx_r.pair),
+      .i_wr_pitch   (f2_ctx_r.band.pitch),
+      .i_wr_odd     (f2_ctx_r.band.odd),
+      .i_wr_pix     (f2_pix_r),
+      .o_wr_done    (ready_valid),
+      .o_wr_done_buf(ready_buf),
+      .i_rd_en      (w_load),
+      .i_rd_buf     (w_ptr_r),
+      .i_rd_beat    (BAND_BEAT_W'(int'(w_burst_r) * BURST_LEN + int'(w_beat_r))),
+      .i_rd_pitch   (pitch_r[w_ptr_r]),
+      .o_rd_data    (w_data_nxt)
   );
 
   // Burst requests
@@ -301,7 +315,8 @@ module cbf_out
   assign aw_drop_now = drop_r[aw_ptr_r] || (i_abort_valid && i_abort_tag == tag_r[aw_ptr_r]);
   assign aw_skip = aw_candidate && aw_drop_now;
   assign aw_present = aw_candidate && !aw_drop_now && (!o_aw_valid || i_aw_ready);
-  assign aw_last_burst = int'(aw_burst_r) == BAND_BURSTS - 1;
+  assign aw_last_burst = int'(aw_burst_r) ==
+      (pitch_r[aw_ptr_r] == PITCH_HALF ? HALF_BAND_BURSTS : BAND_BURSTS) - 1;
   assign aw_accept = o_aw_valid && i_aw_ready;
   assign aw_addr_nxt = addr_r[aw_ptr_r] | (AXI_ADDR_W'(aw_burst_r) * AXI_ADDR_W'(BURST_BYTES));
 
@@ -430,23 +445,6 @@ module cbf_out
     end
   end
 
-  // A band buffer turns ready a cycle after its band's last beat, once that beat has
-  // passed the buffers' write copies
-  logic     ready_valid_r;
-  buf_idx_t ready_buf_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_valid_r <= 1'b0;
-    end else begin
-      ready_valid_r <= band_end;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ready_buf_r <= fill_ptr_r;
-  end
-
   // Buffer states
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -469,7 +467,7 @@ module cbf_out
           state_r[b] <= BUF_FILL;
           drop_r[b]  <= start_dropped;
         end
-        if (ready_valid_r && ready_buf_r == buf_idx_t'(b)) begin
+        if (ready_valid && ready_buf == buf_idx_t'(b)) begin
           state_r[b] <= BUF_READY;
         end
         if (aw_ptr_r == buf_idx_t'(b)) begin
@@ -491,9 +489,10 @@ module cbf_out
 
   always_ff @(posedge i_clk) begin
     if (band_start) begin
-      tag_r[fill_ptr_r]  <= band_tag;
-      last_r[fill_ptr_r] <= f2_ctx_r.band.last;
-      addr_r[fill_ptr_r] <= f2_addr_r;
+      tag_r[fill_ptr_r]   <= band_tag;
+      last_r[fill_ptr_r]  <= f2_ctx_r.band.last;
+      pitch_r[fill_ptr_r] <= f2_ctx_r.band.pitch;
+      addr_r[fill_ptr_r]  <= f2_addr_r;
     end
   end
 
@@ -503,7 +502,7 @@ module cbf_out
     : g_bad_geometry
     $error("cbf_out: a band must be a whole number of equal bursts");
   end
-  if (BAND_BYTES > BASE_ALIGN || NUM_PAIRS < 2) begin : g_bad_band
+  if (2 * BAND_BYTES > BASE_ALIGN || NUM_PAIRS < 2) begin : g_bad_band
     $error("cbf_out: unsupported band size");
   end
 
@@ -555,7 +554,7 @@ module cbf_out
 
   a_pending_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(aw_pending_r) <= NUM_BUFFERS * BAND_BURSTS)
+      int'(aw_pending_r) <= NUM_BUFFERS * HALF_BAND_BURSTS)
   else $error("cbf_out: %0d accepted bursts without W beats", aw_pending_r);
 
   // Bands arrive whole, in pair order, into a free buffer
@@ -581,8 +580,37 @@ module cbf_out
 
   a_fill_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      f2_valid_r && !f2_ctx_r.first |-> state_r[fill_ptr_r] == BUF_FILL)
+      f2_valid_r && !band_start |-> state_r[fill_ptr_r] == BUF_FILL)
   else $error("cbf_out: beat written outside a filling buffer");
+
+  // A half-pitch band comes as h = 0 and then h = 1 of the same band, with no other
+  // band between them, and a full-pitch band has no h = 1
+  logic  half_open_r;
+  band_t half_band_r;
+  band_t odd_band;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_open_r <= 1'b0;
+    end else if (f2_valid_r && f2_ctx_r.final_cycle && f2_ctx_r.band.pitch == PITCH_HALF) begin
+      half_open_r <= !f2_ctx_r.band.odd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (f2_valid_r && f2_ctx_r.first) half_band_r <= f2_ctx_r.band;
+  end
+
+  always_comb begin
+    odd_band     = half_band_r;
+    odd_band.odd = 1'b1;
+  end
+
+  a_half_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      f2_valid_r && f2_ctx_r.first |-> f2_ctx_r.band.odd == half_open_r &&
+      (!f2_ctx_r.band.odd || (f2_ctx_r.band.pitch == PITCH_HALF && f2_ctx_r.band == odd_band)))
+  else $error("cbf_out: half-band %0d of tag %0d out of its pair", f2_ctx_r.band.odd, band_tag);
 
   // Image rows and bases keep every band aligned to its size
   a_band_aligned :
@@ -632,7 +660,7 @@ module cbf_out
       rd_valid_r |-> state_r[rd_buf_r] == BUF_READY)
   else $error("cbf_out: buffer %0d released before its last beat was read", rd_buf_r);
 
-  // No beat is read from a buffer while the write copies still hold a write to it
+  // No beat is read from a buffer that is still taking beats
   a_read_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_load |-> !($past(
       f2_valid_r

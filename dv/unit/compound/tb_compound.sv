@@ -1,10 +1,10 @@
-// Compound accumulator test: random role sequences against a behavioural accumulator
+// Compound accumulator test: random role sequences at both pitches against a
+// behavioural accumulator of grid pixels
 
 module tb_compound;
   import cbf_pkg::*;
 
   localparam int LATENCY = 5;
-  localparam int NUM_COLUMNS = NUM_CHANNELS;
 
   logic                            clk = 1'b0;
   logic                            rst_n;
@@ -44,21 +44,33 @@ module tb_compound;
     return int'(next_rand() % u64_t'(n));
   endfunction
 
-  // Behavioural tile and expected outputs
+  // Grid column of tree t in cycle p: p and p + NUM_PAIRS at full pitch, 2p + h and
+  // 2p + 2 NUM_PAIRS + h at half pitch
+  function automatic int grid_column(input band_t band, input int pair, input int t);
+    if (band.pitch == PITCH_HALF) return 2 * pair + int'(band.odd) + t * 2 * NUM_PAIRS;
+    return pair + t * NUM_PAIRS;
+  endfunction
+
+  // Behavioural tile, one sum per band, grid column and depth, and expected outputs
   typedef struct {
     beat_ctx_t ctx;
     acc_t [NUM_DEPTHS-1:0][1:0] pix;
     longint cycle;
   } expect_t;
 
-  longint tile_acc[TILE_BANDS][NUM_COLUMNS][NUM_DEPTHS];
+  longint tile_acc[TILE_BANDS][GRID_COLUMNS][NUM_DEPTHS];
   expect_t expected[$];
   longint cycle = 0;
   int beats_in = 0;
   int beats_out = 0;
+  int half_beats_out = 0;
   int errors = 0;
   int passes = 0;
   int back_to_back_one_band = 0;
+  int pitch_changes = 0;
+  int cut_ensembles = 0;
+  pitch_e last_pitch = PITCH_FULL;
+  logic any_band = 1'b0;
 
   // The checker samples a beat one edge after the cycle it is presented in
   always @(posedge clk) cycle <= cycle + 1;
@@ -68,7 +80,7 @@ module tb_compound;
     e.ctx   = ctx;
     e.cycle = cycle;
     for (int t = 0; t < 2; t++) begin
-      int column = int'(ctx.pair) + t * NUM_PAIRS;
+      int column = grid_column(ctx.band, int'(ctx.pair), t);
       for (int d = 0; d < NUM_DEPTHS; d++) begin
         longint value = longint'(sum[d][t]);
         case (ctx.band.role)
@@ -87,14 +99,17 @@ module tb_compound;
     expect_t e;
     if (rst_n && out_valid) begin
       beats_out++;
+      if (out_ctx.band.pitch == PITCH_HALF) half_beats_out++;
       if (expected.size() == 0) begin
         $error("output beat with none expected (pair %0d)", out_ctx.pair);
         errors++;
       end else begin
         e = expected.pop_front();
         if (out_ctx != e.ctx) begin
-          $error("context mismatch: got tile band %0d pair %0d, expected %0d pair %0d",
-                 out_ctx.band.tile_band, out_ctx.pair, e.ctx.band.tile_band, e.ctx.pair);
+          $error(
+              "context mismatch: got tile band %0d half %0d pair %0d, expected %0d half %0d pair %0d",
+              out_ctx.band.tile_band, out_ctx.band.odd, out_ctx.pair, e.ctx.band.tile_band,
+              e.ctx.band.odd, e.ctx.pair);
           errors++;
         end
         if (cycle != e.cycle + longint'(LATENCY) + 1) begin
@@ -105,8 +120,9 @@ module tb_compound;
           for (int t = 0; t < 2; t++) begin
             if (out_pix[d][t] !== e.pix[d][t]) begin
               if (errors < 20) begin
-                $error("tile band %0d pair %0d depth %0d column %0d: got %0d expected %0d",
-                       e.ctx.band.tile_band, e.ctx.pair, d, t, out_pix[d][t], e.pix[d][t]);
+                $error("pitch %0d tile band %0d column %0d depth %0d: got %0d expected %0d",
+                       e.ctx.band.pitch, e.ctx.band.tile_band, grid_column(
+                       e.ctx.band, int'(e.ctx.pair), t), d, out_pix[d][t], e.pix[d][t]);
               end
               errors++;
             end
@@ -125,7 +141,7 @@ module tb_compound;
     end
   endtask
 
-  task automatic send_band(input band_t band);
+  task automatic send_half(input band_t band);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       beat_ctx_t ctx;
       tree_t [NUM_DEPTHS-1:0][1:0] sum;
@@ -155,22 +171,45 @@ module tb_compound;
     end
   endtask
 
-  // One ensemble: tiles of the given band counts, every angle over each tile
+  // A band: one half-band at full pitch, h = 0 and then h = 1 at half pitch
+  task automatic send_band(input band_t band, input int max_gap);
+    if (any_band && band.pitch != last_pitch) pitch_changes++;
+    any_band   = 1'b1;
+    last_pitch = band.pitch;
+    band.odd   = 1'b0;
+    send_half(band);
+    if (band.pitch == PITCH_HALF) begin
+      if (max_gap > 0) idle(rand_below(max_gap + 1));
+      band.odd = 1'b1;
+      send_half(band);
+    end
+  endtask
+
+  // One ensemble: tiles of the given band counts, every angle over each tile. An
+  // aborted ensemble stops after cut_after bands, between two bands, so at half pitch
+  // always after an h = 1.
   task automatic send_ensemble(input int num_angles, input int tile_bands[], input int max_gap,
-                               input tag_t tag);
+                               input tag_t tag, input pitch_e pitch, input int cut_after = -1);
+    int sent = 0;
     foreach (tile_bands[k]) begin
       for (int a = 0; a < num_angles; a++) begin
         for (int b = 0; b < tile_bands[k]; b++) begin
           band_t band;
+          if (sent == cut_after) begin
+            cut_ensembles++;
+            return;
+          end
           band           = band_t'({next_rand(), next_rand()});
           band.tag       = tag;
           band.angle     = ANGLE_W'(a);
+          band.pitch     = pitch;
           band.tile_band = tile_band_t'(b);
           if (num_angles == 1) band.role = ROLE_ONLY;
           else if (a == 0) band.role = ROLE_FIRST;
           else if (a == num_angles - 1) band.role = ROLE_LAST;
           else band.role = ROLE_MIDDLE;
-          send_band(band);
+          send_band(band, max_gap);
+          sent++;
           if (max_gap > 0) idle(rand_below(max_gap + 1));
         end
         passes++;
@@ -178,6 +217,10 @@ module tb_compound;
       if (tile_bands[k] == 1 && num_angles > 1 && max_gap == 0) back_to_back_one_band++;
     end
   endtask
+
+  function automatic int tile_limit(input pitch_e pitch);
+    return (pitch == PITCH_HALF) ? HALF_TILE_BANDS : TILE_BANDS;
+  endfunction
 
   initial begin
     automatic int seed;
@@ -196,26 +239,56 @@ module tb_compound;
 
     // One-band tiles, passes back to back, then with gaps of every length
     tiles = '{1};
-    send_ensemble(6, tiles, 0, 3'd0);
-    send_ensemble(2, tiles, 0, 3'd1);
-    send_ensemble(4, tiles, 5, 3'd2);
+    send_ensemble(6, tiles, 0, 3'd0, PITCH_FULL);
+    send_ensemble(2, tiles, 0, 3'd1, PITCH_FULL);
+    send_ensemble(4, tiles, 5, 3'd2, PITCH_FULL);
+    send_ensemble(5, tiles, 0, 3'd3, PITCH_HALF);
+    send_ensemble(3, tiles, 4, 3'd4, PITCH_HALF);
 
     // A full tile (every RAM line) and the tile whose partner bands meet across passes
     tiles = '{TILE_BANDS, 1, TILE_BANDS / 2 + 1};
-    send_ensemble(3, tiles, 0, 3'd3);
+    send_ensemble(3, tiles, 0, 3'd5, PITCH_FULL);
 
-    // Single-angle ensembles between multi-angle ones, back to back
+    // The same at half pitch, straight after the full-pitch passes
+    tiles = '{HALF_TILE_BANDS, 1, HALF_TILE_BANDS / 2 + 1};
+    send_ensemble(3, tiles, 0, 3'd6, PITCH_HALF);
+
+    // Back to full pitch on the whole tile, then half pitch on it again
+    tiles = '{TILE_BANDS};
+    send_ensemble(2, tiles, 0, 3'd7, PITCH_FULL);
+    tiles = '{HALF_TILE_BANDS};
+    send_ensemble(2, tiles, 0, 3'd0, PITCH_HALF);
+
+    // Aborted ensembles: a pass's write-back is still in flight when an ensemble of the
+    // other pitch starts on the same tile
+    tiles = '{HALF_TILE_BANDS};
+    send_ensemble(4, tiles, 0, 3'd1, PITCH_HALF, HALF_TILE_BANDS + 3);
+    tiles = '{TILE_BANDS / 2 + 2};
+    send_ensemble(3, tiles, 0, 3'd2, PITCH_FULL, TILE_BANDS / 2 + 5);
+    tiles = '{HALF_TILE_BANDS / 2 + 2};
+    send_ensemble(3, tiles, 0, 3'd3, PITCH_HALF);
+
+    // Single-angle ensembles between multi-angle ones, back to back, in both pitches
     tiles = '{2, 1};
-    send_ensemble(1, tiles, 0, 3'd4);
-    send_ensemble(2, tiles, 0, 3'd5);
-    send_ensemble(1, tiles, 2, 3'd6);
+    send_ensemble(1, tiles, 0, 3'd4, PITCH_FULL);
+    send_ensemble(2, tiles, 0, 3'd5, PITCH_HALF);
+    send_ensemble(1, tiles, 2, 3'd6, PITCH_HALF);
+    send_ensemble(2, tiles, 0, 3'd7, PITCH_FULL);
 
-    // Random ensembles
-    for (int n = 0; n < 12; n++) begin
+    // Random ensembles of either pitch, some of them aborted
+    for (int n = 0; n < 16; n++) begin
+      automatic pitch_e pitch = pitch_e'(rand_below(2));
       automatic int num_tiles = 1 + rand_below(3);
+      automatic int num_angles = 1 + rand_below(6);
+      automatic int cut = -1;
+      automatic int total = 0;
       tiles = new[num_tiles];
-      foreach (tiles[k]) tiles[k] = (rand_below(4) == 0) ? 1 : 1 + rand_below(TILE_BANDS / 8);
-      send_ensemble(1 + rand_below(6), tiles, rand_below(3) * rand_below(4), tag_t'(n));
+      foreach (tiles[k]) begin
+        tiles[k] = (rand_below(4) == 0) ? 1 : 1 + rand_below(tile_limit(pitch) / 8);
+        total += tiles[k] * num_angles;
+      end
+      if (rand_below(4) == 0) cut = rand_below(total);
+      send_ensemble(num_angles, tiles, rand_below(3) * rand_below(4), tag_t'(n), pitch, cut);
     end
 
     idle(LATENCY + 5);
@@ -224,10 +297,13 @@ module tb_compound;
       $error("%0d output beats missing", expected.size());
       errors++;
     end
-    $display("compound: %0d beats in, %0d out, %0d passes, %0d back-to-back one-band tiles",
-             beats_in, beats_out, passes, back_to_back_one_band);
-    if (back_to_back_one_band == 0) begin
-      $error("no one-band tile ran back to back");
+    $display("compound: %0d beats in, %0d out (%0d at half pitch), %0d passes", beats_in,
+             beats_out, half_beats_out, passes);
+    $display("compound: %0d back-to-back one-band tiles, %0d pitch changes, %0d aborted ensembles",
+             back_to_back_one_band, pitch_changes, cut_ensembles);
+    if (back_to_back_one_band == 0 || pitch_changes == 0 || cut_ensembles == 0 ||
+        half_beats_out == 0) begin
+      $error("a planned case never ran");
       errors++;
     end
     if (errors != 0) $fatal(1, "FAIL compound: %0d errors", errors);

@@ -1,4 +1,5 @@
-// Output stage test: pixels, image writes, credits, aborts, core resets and throughput
+// Output stage test: pixels of both pitches, image writes, credits, aborts, core
+// resets and throughput
 
 module tb_out;
   import cbf_pkg::*;
@@ -14,7 +15,7 @@ module tb_out;
   localparam int BURST_LEN = (BAND_BEATS < MAX_BURST) ? BAND_BEATS : MAX_BURST;
   localparam int BAND_BURSTS = BAND_BEATS / BURST_LEN;
   localparam int BURST_BYTES = BURST_LEN * BEAT_BYTES;
-  localparam int SAT_COUNT_W = $clog2(2 * NUM_DEPTHS + 1);
+  localparam int BEAT_SAT_W = $clog2(2 * NUM_DEPTHS + 1);
   localparam int PIX_PER_BEAT = AXI_DATA_W / PIXEL_W;
   localparam int NUM_TAGS = 1 << TAG_W;
   localparam int RANDOM_ENSEMBLES = 40;
@@ -27,32 +28,32 @@ module tb_out;
     output bit saturated
   );
 
-  logic                             clk = 1'b0;
-  logic                             rst_n;
-  logic                             in_valid;
-  beat_ctx_t                        in_ctx;
-  acc_t      [ NUM_DEPTHS-1:0][1:0] in_pix;
-  shift_t    [            1:0]      out_shift;
-  addr_t     [            1:0]      image_base;
-  logic                             abort_valid;
-  tag_t                             abort_tag;
-  logic                             done_valid;
-  logic                             done_ready;
-  tag_t                             done_tag;
-  logic                             aw_valid;
-  logic                             aw_ready;
-  addr_t                            aw_addr;
-  logic      [  AXI_LEN_W-1:0]      aw_len;
-  tag_t                             aw_tag;
-  logic                             aw_final;
-  logic                             w_valid;
-  logic                             w_ready;
-  beat_t                            w_data;
-  logic                             w_last;
-  logic                             credit;
-  logic                             sat_valid;
-  tag_t                             sat_tag;
-  logic      [SAT_COUNT_W-1:0]      sat_count;
+  logic                            clk = 1'b0;
+  logic                            rst_n;
+  logic                            in_valid;
+  beat_ctx_t                       in_ctx;
+  acc_t      [NUM_DEPTHS-1:0][1:0] in_pix;
+  shift_t    [           1:0]      out_shift;
+  addr_t     [           1:0]      image_base;
+  logic                            abort_valid;
+  tag_t                            abort_tag;
+  logic                            done_valid;
+  logic                            done_ready;
+  tag_t                            done_tag;
+  logic                            aw_valid;
+  logic                            aw_ready;
+  addr_t                           aw_addr;
+  logic      [ AXI_LEN_W-1:0]      aw_len;
+  tag_t                            aw_tag;
+  logic                            aw_final;
+  logic                            w_valid;
+  logic                            w_ready;
+  beat_t                           w_data;
+  logic                            w_last;
+  logic                            credit;
+  logic                            sat_valid;
+  tag_t                            sat_tag;
+  logic      [BEAT_SAT_W-1:0]      sat_count;
 
   always #1 clk = ~clk;
 
@@ -107,17 +108,20 @@ module tb_out;
     ABORT_ISSUING,   // while its bands are being issued; later bands never issue
     ABORT_DRAINING,  // some cycles after its last band was issued
     ABORT_AT_BURST,  // while the AW of a band's first burst waits
-    ABORT_PREPARED   // while issuing; up to two prepared bands still issue much later
+    ABORT_PREPARED,  // while issuing; up to two prepared bands still issue much later
+    ABORT_HALVES     // between the arrivals of a half-pitch band's h = 0 and h = 1
   } abort_mode_e;
 
   typedef struct {
     tag_t        tag;
     logic        bank;
+    pitch_e      pitch;
     int          shift;
     addr_t       base;
     int          bands;
     abort_mode_e abort_mode;
     int          abort_at;     // pair count into the ensemble, or cycles after the last band
+    int          abort_band;   // ABORT_HALVES: the band whose halves the abort falls between
     longint      abort_edge;
     int          bursts_seen;
     int          late_bands;   // prepared bands still to issue after the abort
@@ -131,11 +135,13 @@ module tb_out;
 
   ensemble_t ens[$];
 
-  function automatic void add_ensemble(input int bands, input abort_mode_e mode);
+  function automatic void add_ensemble(input int bands, input abort_mode_e mode,
+                                       input pitch_e pitch);
     ensemble_t e;
     int n = ens.size();
     e.tag = tag_t'(n);
     e.bank = n[0];
+    e.pitch = pitch;
     e.shift = rand_below(4) == 0 ? 0 : rand_below(16);
     // Some bases sit just below a carry into the upper address half
     e.base = addr_t'({
@@ -146,8 +152,9 @@ module tb_out;
     });
     e.bands = bands;
     e.abort_mode = mode;
-    e.abort_at = (mode == ABORT_ISSUING) ? rand_below(bands * NUM_PAIRS) : rand_below(300);
-    if (mode == ABORT_PREPARED) e.abort_at = rand_below((bands - 1) * NUM_PAIRS);
+    e.abort_at = (mode == ABORT_ISSUING) ? rand_below(bands * band_pairs(pitch)) : rand_below(300);
+    if (mode == ABORT_PREPARED) e.abort_at = rand_below((bands - 1) * band_pairs(pitch));
+    e.abort_band = rand_below(bands);
     e.abort_edge = -1;
     e.bursts_seen = 0;
     e.late_bands = 0;
@@ -160,11 +167,35 @@ module tb_out;
     ens.push_back(e);
   endfunction
 
+  // Sizes of a band at either pitch: a half-pitch band has rows of twice the pixels
+  // and takes two half-bands of NUM_PAIRS beats
+  function automatic int band_pairs(input pitch_e pitch);
+    return (pitch == PITCH_HALF) ? 2 * NUM_PAIRS : NUM_PAIRS;
+  endfunction
+
+  function automatic int row_bytes(input pitch_e pitch);
+    return (pitch == PITCH_HALF) ? 2 * IMG_ROW_BYTES : IMG_ROW_BYTES;
+  endfunction
+
+  function automatic int band_bytes(input pitch_e pitch);
+    return NUM_DEPTHS * row_bytes(pitch);
+  endfunction
+
+  function automatic int image_bytes(input int e);
+    return ens[e].bands * band_bytes(ens[e].pitch);
+  endfunction
+
   function automatic int ensemble_of(input addr_t addr);
     foreach (ens[i]) begin
-      if (addr >= ens[i].base && addr < ens[i].base + addr_t'(ens[i].bands * BAND_BYTES)) return i;
+      if (addr >= ens[i].base && addr < ens[i].base + addr_t'(image_bytes(i))) return i;
     end
     return -1;
+  endfunction
+
+  // Grid column of tree t in cycle p of a half-band
+  function automatic int grid_column(input band_t band, input int pair, input int t);
+    if (band.pitch == PITCH_HALF) return 2 * pair + int'(band.odd) + t * 2 * NUM_PAIRS;
+    return pair + t * NUM_PAIRS;
   endfunction
 
   // Expected and written image, one entry per pixel address
@@ -212,11 +243,20 @@ module tb_out;
   int issue_ens = 0;
   int issue_band = 0;
   int issue_pair = 0;
+  int issue_gap = 0;
   int ens_pairs = 0;
   logic issuing = 1'b0;
   band_t issue_bandinfo;
+  longint halves_abort_edge[$];
+  int halves_abort_ens[$];
   int stall_edges = 0;
   int active_edges = 0;
+  int full_stall_edges = 0;
+  int full_active_edges = 0;
+  int measured_cycles = 0;
+  int measured_beats = 0;
+  int full_measured_cycles = 0;
+  int full_measured_beats = 0;
   logic measure = 1'b0;
   int bands_issued = 0;
   int bands_fed = 0;
@@ -289,17 +329,26 @@ module tb_out;
       end
       if (credits > NUM_BUFFERS) fail("more credits returned than band buffers");
 
-      // Aborts of ensembles that have finished issuing
-      if (drain_abort_edge.size() != 0 && drain_abort_edge[0] <= cycle) begin
+      // Aborts of ensembles that have finished issuing, or between two halves
+      if (halves_abort_edge.size() != 0 && halves_abort_edge[0] <= cycle) begin
+        int e;
+        e = halves_abort_ens.pop_front();
+        void'(halves_abort_edge.pop_front());
+        abort_valid <= 1'b1;
+        abort_tag   <= ens[e].tag;
+        ens[e].abort_edge = cycle;
+      end else if (drain_abort_edge.size() != 0 && drain_abort_edge[0] <= cycle) begin
         int e;
         e = drain_abort_ens.pop_front();
         void'(drain_abort_edge.pop_front());
         abort_valid <= 1'b1;
         abort_tag   <= ens[e].tag;
         ens[e].abort_edge = cycle;
-      end else if (aw_valid && !aw_ready && aw_addr % addr_t'(BAND_BYTES) == 0 && ensemble_of(
+      end else if (aw_valid && !aw_ready && ensemble_of(
               aw_addr
-          ) >= 0 && ens[ensemble_of(
+          ) >= 0 && aw_addr % addr_t'(band_bytes(
+              ens[ensemble_of(aw_addr)].pitch
+          )) == 0 && ens[ensemble_of(
               aw_addr
           )].abort_mode == ABORT_AT_BURST && ens[ensemble_of(
               aw_addr
@@ -350,21 +399,39 @@ module tb_out;
           end
           issuing = 1'b1;
           issue_pair = 0;
+          issue_gap = 0;
           issue_bandinfo = band_t'({next_rand(), next_rand()});
           issue_bandinfo.bank = ens[issue_ens].bank;
           issue_bandinfo.tag = ens[issue_ens].tag;
+          issue_bandinfo.pitch = ens[issue_ens].pitch;
+          issue_bandinfo.odd = 1'b0;
           issue_bandinfo.role = (rand_below(2) == 0) ? ROLE_LAST : ROLE_ONLY;
           issue_bandinfo.img_row = row_t'(issue_band * NUM_DEPTHS);
           issue_bandinfo.last = (issue_band == ens[issue_ens].bands - 1);
           bands_issued++;
         end
       end
-      if (issuing) begin
+      // A half-pitch band issues h = 1 right behind h = 0, or a little later, and
+      // always, even once its ensemble is aborted
+      if (issuing && issue_gap > 0) begin
+        if (measure) active_edges++;
+        issue_gap--;
+      end else if (issuing) begin
         if (measure) active_edges++;
         in_flight.push_back(make_beat(issue_ens, issue_bandinfo, issue_pair));
         issue_pair++;
         ens_pairs++;
-        if (issue_pair == NUM_PAIRS) begin
+        if (issue_pair == NUM_PAIRS && issue_bandinfo.pitch == PITCH_HALF && !issue_bandinfo.odd) begin
+          issue_pair = 0;
+          issue_bandinfo.odd = 1'b1;
+          issue_gap = (rand_below(4) == 0) ? rand_below(4) : 0;
+          if (ens[issue_ens].abort_mode == ABORT_HALVES && issue_band == ens[issue_ens].abort_band) begin
+            issue_gap = 8 + rand_below(16);
+            halves_abort_edge.push_back(cycle + longint'(ISSUE_LAT + 4 + rand_below(issue_gap - 4
+                                        )));
+            halves_abort_ens.push_back(issue_ens);
+          end
+        end else if (issue_pair == NUM_PAIRS) begin
           issuing = 1'b0;
           issue_band++;
           if (issue_band == ens[issue_ens].bands &&
@@ -401,7 +468,18 @@ module tb_out;
   end
 
   // Beats arrive at the output stage; each ensemble's bank is set as its first beat
-  // arrives, once the previous user of the bank has passed
+  // arrives, once the previous user of the bank has passed. A band is in once the last
+  // beat of its last half-band has arrived.
+  logic band_in[u64_t];
+  pitch_e fed_pitch = PITCH_FULL;
+  int pitch_changes = 0;
+  int aborts_between_halves = 0;
+  longint half_in_edge = 0;
+
+  function automatic u64_t band_key(input int e, input int img_row);
+    return (u64_t'(e) << 32) | u64_t'(img_row);
+  endfunction
+
   always @(posedge clk) begin
     beat_rec_t r;
     in_valid <= 1'b0;
@@ -418,7 +496,19 @@ module tb_out;
         out_shift[ens[e].bank]  <= shift_t'(ens[e].shift);
         image_base[ens[e].bank] <= ens[e].base;
       end
-      if (r.ctx.first) bands_fed++;
+      if (r.ctx.first && !r.ctx.band.odd) bands_fed++;
+      if (r.ctx.first && r.ctx.band.pitch != fed_pitch) pitch_changes++;
+      if (r.ctx.first) fed_pitch = r.ctx.band.pitch;
+      if (r.ctx.final_cycle && (r.ctx.band.pitch == PITCH_FULL || r.ctx.band.odd)) begin
+        band_in[band_key(e, int'(r.ctx.band.img_row))] = 1'b1;
+      end
+      if (r.ctx.first && r.ctx.band.odd && ens[e].abort_edge >= 0 &&
+          ens[e].abort_edge > half_in_edge) begin
+        aborts_between_halves++;
+      end
+      if (r.ctx.final_cycle && r.ctx.band.pitch == PITCH_HALF && !r.ctx.band.odd) begin
+        half_in_edge = cycle;
+      end
       if (r.ctx.first && ens[e].abort_edge >= 0 && cycle > ens[e].abort_edge + longint'(LATE_ISSUE)) begin
         late_arrivals++;
       end
@@ -428,9 +518,9 @@ module tb_out;
           int column;
           u64_t addr;
           shortint pixel;
-          column = int'(r.ctx.pair) + t * NUM_PAIRS;
+          column = grid_column(r.ctx.band, int'(r.ctx.pair), t);
           addr = u64_t'(ens[e].base) +
-              u64_t'((int'(r.ctx.band.img_row) + d) * IMG_ROW_BYTES + 2 * column);
+              u64_t'((int'(r.ctx.band.img_row) + d) * row_bytes(ens[e].pitch) + 2 * column);
           pixel = cbf_out_pixel(longint'(r.pix[d][t]), ens[e].shift, sat);
           expected_pix[addr] = pixel;
           if (sat) expected_sat[ens[e].tag]++;
@@ -478,9 +568,18 @@ module tb_out;
           end
           if (ens[e].cut) fail($sformatf("AW to %h of ensemble %0d after the reset", aw_addr, e));
           if (aw_tag != ens[e].tag) fail($sformatf("AW tag %0d, expected %0d", aw_tag, ens[e].tag));
-          if (aw_final != (aw_addr + addr_t'(BURST_BYTES) == ens[e].base +
-                           addr_t'(ens[e].bands * BAND_BYTES))) begin
+          if (aw_final != (aw_addr + addr_t'(BURST_BYTES) == ens[e].base + addr_t'(image_bytes(
+                  e
+              )))) begin
             fail($sformatf("AW final flag %0d wrong at %h", aw_final, aw_addr));
+          end
+          if (!band_in.exists(
+                  band_key(
+                      e,
+                      int'((aw_addr - ens[e].base) / addr_t'(band_bytes(
+                          ens[e].pitch))) * NUM_DEPTHS)
+              )) begin
+            fail($sformatf("AW to %h before its band was in", aw_addr));
           end
         end
         if (int'(aw_len) != BURST_LEN - 1) fail($sformatf("AW length %0d", aw_len));
@@ -502,6 +601,7 @@ module tb_out;
 
       if (w_valid && w_ready) begin
         w_count++;
+        if (measure) measured_beats++;
         if (bursts.size() == 0) begin
           fail("W beat before its AW");
         end else begin
@@ -546,7 +646,10 @@ module tb_out;
     reset_seen_r <= !rst_n;
   end
 
-  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (measure) measured_cycles++;
+  end
 
   // Watchdog: an output stage that stops moving ends the test rather than hanging it
   longint last_progress = 0;
@@ -607,7 +710,7 @@ module tb_out;
   task automatic wait_idle();
     while (issue_ens < ens.size() || issuing || in_flight.size() != 0 || credits != NUM_BUFFERS ||
            bursts.size() != 0 || aw_valid || w_valid || drain_abort_edge.size() != 0 ||
-           releases != ens.size()) begin
+           halves_abort_edge.size() != 0 || releases != ens.size()) begin
       @(posedge clk);
     end
     repeat (10) @(posedge clk);
@@ -620,8 +723,8 @@ module tb_out;
     for (int e = first; e < ens.size(); e++) begin
       int full_bursts;
       if (ens[e].cut) continue;
-      full_bursts = ens[e].bands * BAND_BURSTS;
-      for (int i = 0; i < ens[e].bands * BAND_BYTES / 2; i++) begin
+      full_bursts = image_bytes(e) / BURST_BYTES;
+      for (int i = 0; i < image_bytes(e) / 2; i++) begin
         u64_t key = u64_t'(ens[e].base) + u64_t'(2 * i);
         if (written_pix.exists(key)) begin
           if (!expected_pix.exists(key)) begin
@@ -701,9 +804,9 @@ module tb_out;
     w_prob    = 5 + rand_below(30);
     done_prob = 0;
     first_cut = ens.size();
-    add_ensemble(2, ABORT_ISSUING);
+    add_ensemble(2, ABORT_ISSUING, pitch_e'(rand_below(2)));
     ens[first_cut].abort_at = rand_below(NUM_PAIRS);
-    add_ensemble(8, ABORT_NONE);
+    add_ensemble(8, ABORT_NONE, pitch_e'(rand_below(2)));
     repeat (NUM_PAIRS + 2) @(posedge clk);
 
     // Reset in the chosen state
@@ -725,8 +828,11 @@ module tb_out;
     drain_abort_edge.delete();
     drain_abort_ens.delete();
     credits = NUM_BUFFERS;
+    halves_abort_edge.delete();
+    halves_abort_ens.delete();
     issuing = 1'b0;
     issue_band = 0;
+    issue_gap = 0;
     ens_pairs = 0;
     done_pending = -1;
     for (int e = first_cut; e < ens.size(); e++) begin
@@ -755,11 +861,11 @@ module tb_out;
     w_prob      = 30 + rand_below(71);
     done_prob   = 60;
     first_after = ens.size();
-    add_ensemble(1 + rand_below(4), ABORT_NONE);
+    add_ensemble(1 + rand_below(4), ABORT_NONE, pitch_e'(rand_below(2)));
     ens[first_after].tag = ens[first_cut].tag;
-    add_ensemble(1 + rand_below(4), ABORT_NONE);
+    add_ensemble(1 + rand_below(4), ABORT_NONE, pitch_e'(rand_below(2)));
     ens[first_after+1].tag = ens[first_cut+1].tag;
-    add_ensemble(1 + rand_below(4), ABORT_NONE);
+    add_ensemble(1 + rand_below(4), ABORT_NONE, pitch_e'(rand_below(2)));
     wait_idle();
     check_images(first_after);
     $display("out: core reset with %s cut %0d ensembles, %0d of them with the abort mark set",
@@ -792,11 +898,16 @@ module tb_out;
     // Random phase: ensembles of every size, some aborted, random backpressure
     for (int n = 0; n < RANDOM_ENSEMBLES; n++) begin
       automatic abort_mode_e mode = ABORT_NONE;
+      automatic pitch_e pitch = pitch_e'(rand_below(2));
       if (n % 4 == 1) mode = ABORT_ISSUING;
       if (n % 8 == 2) mode = ABORT_AT_BURST;
       if (n % 4 == 3) mode = ABORT_DRAINING;
       if (n % 8 == 6) mode = ABORT_PREPARED;
-      add_ensemble(mode == ABORT_PREPARED ? 2 + rand_below(7) : 1 + rand_below(8), mode);
+      if (n % 16 == 4 || n % 16 == 12) begin
+        mode  = ABORT_HALVES;
+        pitch = PITCH_HALF;
+      end
+      add_ensemble(mode == ABORT_PREPARED ? 2 + rand_below(7) : 1 + rand_below(8), mode, pitch);
     end
     while (issue_ens < ens.size()) begin
       aw_prob = 20 + rand_below(81);
@@ -810,13 +921,25 @@ module tb_out;
     done_prob = 60;
     wait_idle();
 
-    // Throughput: bands back to back, AW and W ready 70% of the time
+    // Throughput: bands back to back, AW and W ready 70% of the time, at full pitch and
+    // then at half pitch
     aw_prob    = 70;
     w_prob     = 70;
     pause_prob = 0;
     measure    = 1'b1;
-    add_ensemble(THROUGHPUT_BANDS / 2, ABORT_NONE);
-    add_ensemble(THROUGHPUT_BANDS / 2, ABORT_NONE);
+    add_ensemble(THROUGHPUT_BANDS / 2, ABORT_NONE, PITCH_FULL);
+    add_ensemble(THROUGHPUT_BANDS / 2, ABORT_NONE, PITCH_FULL);
+    while (issue_ens < ens.size()) @(posedge clk);
+    full_stall_edges     = stall_edges;
+    full_active_edges    = active_edges;
+    full_measured_cycles = measured_cycles;
+    full_measured_beats  = measured_beats;
+    stall_edges          = 0;
+    active_edges         = 0;
+    measured_cycles      = 0;
+    measured_beats       = 0;
+    add_ensemble(THROUGHPUT_BANDS / 4, ABORT_NONE, PITCH_HALF);
+    add_ensemble(THROUGHPUT_BANDS / 4, ABORT_NONE, PITCH_HALF);
     while (issue_ens < ens.size()) @(posedge clk);
     measure = 1'b0;
     aw_prob = 100;
@@ -837,8 +960,15 @@ module tb_out;
              drop_by_buffer, skip_after_burst);
     $display("out: %0d bands arrived over %0d cycles after their abort, %0d aborted tags reused",
              late_arrivals, LATE_ISSUE, aborted_reuses);
-    $display("out: throughput run stalled for credit in %0d of %0d cycles", stall_edges,
-             active_edges);
+    $display("out: throughput run stalled for credit in %0d of %0d cycles at full pitch",
+             full_stall_edges, full_active_edges);
+    $display("out: throughput run stalled for credit in %0d of %0d cycles at half pitch",
+             stall_edges, active_edges);
+    $display("out: image writes of %.3f beats per cycle at full pitch, %.3f at half pitch",
+             real'(full_measured_beats) / real'(full_measured_cycles),
+             real'(measured_beats) / real'(measured_cycles));
+    $display("out: %0d pitch changes between bands, %0d aborts between the halves of a band",
+             pitch_changes, aborts_between_halves);
     $display("out: on marked tags, %0d cycles of done without ready, %0d of ready without done",
              done_waits_marked, ready_alone_marked);
     if (drop_by_mark == 0 || drop_by_buffer == 0) fail("an abort path was never exercised");
@@ -851,9 +981,14 @@ module tb_out;
       fail("no abort fell between two bursts of a band");
     // The reduced build's band is shorter than the issue latency, so four buffers
     // cannot hide it there; the rate is required of the full build
-    if (NUM_PAIRS >= ISSUE_LAT && stall_edges * 100 > active_edges) begin
-      fail("output stage does not keep up at 70% WREADY");
+    if (NUM_PAIRS >= ISSUE_LAT && full_stall_edges * 100 > full_active_edges) begin
+      fail("output stage does not keep up at 70% WREADY at full pitch");
     end
+    if (NUM_PAIRS >= ISSUE_LAT && stall_edges * 100 > active_edges) begin
+      fail("output stage does not keep up at 70% WREADY at half pitch");
+    end
+    if (pitch_changes == 0) fail("no band followed one of the other pitch");
+    if (aborts_between_halves == 0) fail("no abort fell between the halves of a band");
     if (errors != 0) $fatal(1, "FAIL out: %0d errors", errors);
     $display("PASS out");
     $finish;
