@@ -135,6 +135,7 @@ Descriptor parse_descriptor(const uint8_t bytes[512], int num_channels) {
   p.t0 = int32_t(sign_extend(w[2], 21));
   p.first_row = int(w[3] & 0xFFF);
   p.row_count = int((w[3] >> 16) & 0x1FFF);
+  p.pitch = int(w[3] >> 30);
   p.image_base = uint64_t(w[4]) | uint64_t(w[5] & 0xFF) << 32;
   d.irq = (w[6] & 1) != 0;
   d.user = w[7];
@@ -157,6 +158,7 @@ Descriptor parse_descriptor(const uint8_t bytes[512], int num_channels) {
   }
   if (p.row_count % 8 != 0 || p.row_count < 8 || p.row_count > kMaxSamples) reject("ROW_COUNT");
   if (p.first_row + p.row_count > kMaxSamples) reject("FIRST_ROW + ROW_COUNT");
+  if (p.pitch > 1) reject("PITCH");
   if ((p.image_base & 0xFFF) != 0) reject("IMAGE_BASE alignment");
   if (p.k == 0) reject("K zero");
   if (p.fnum == 0) reject("FNUM zero");
@@ -175,7 +177,8 @@ void encode_descriptor(const EnsembleParams& p, bool irq, uint32_t user, uint8_t
   put32(bytes + 0, uint32_t(p.num_angles) & 0x3F);
   put32(bytes + 4, (p.k & 0xFFFF) | (p.fnum & 0xFF) << 16 | (uint32_t(p.out_shift) & 0xF) << 24);
   put32(bytes + 8, uint32_t(p.t0));
-  put32(bytes + 12, (uint32_t(p.first_row) & 0xFFF) | (uint32_t(p.row_count) & 0x1FFF) << 16);
+  put32(bytes + 12, (uint32_t(p.first_row) & 0xFFF) | (uint32_t(p.row_count) & 0x1FFF) << 16 |
+                        (uint32_t(p.pitch) & 0x3) << 30);
   put32(bytes + 16, uint32_t(p.image_base));
   put32(bytes + 20, uint32_t(p.image_base >> 32) & 0xFF);
   put32(bytes + 24, irq ? 1 : 0);
@@ -220,6 +223,10 @@ Record unpack_record(const uint8_t bytes[64]) {
 
 // Block: construction, resets and registers
 
+size_t Block::image_row_bytes(const EnsembleParams& p) const {
+  return size_t(p.pitch == 1 ? 2 * num_channels_ : num_channels_) * 2;
+}
+
 Block::Block(int num_channels)
     : num_channels_(num_channels), row_bytes_(num_channels == 16 ? 64 : 256) {
   core_reset();
@@ -235,7 +242,7 @@ void Block::core_reset() {
     for (const Ensemble& e : *queue) {
       if (e.discard) continue;
       const EnsembleParams& p = e.desc.params;
-      if (e.desc.valid) memory_.forget(p.image_base, size_t(p.row_count) * num_channels_ * 2);
+      if (e.desc.valid) memory_.forget(p.image_base, size_t(p.row_count) * image_row_bytes(p));
       if (cpl_size_ > 0) memory_.forget(cpl_base() + ((cpl_head_ + pending) % cpl_size_) * kRecordBytes, kRecordBytes);
       pending++;
     }
@@ -437,7 +444,7 @@ uint32_t Block::read_value(uint32_t a, uint32_t* check, bool* is_mapped) const {
       return reg::kIdValue;
     case reg::kParam:
       return uint32_t(num_channels_) | uint32_t(num_channels_ == 16 ? 2 : 8) << 8 |
-             uint32_t(kNumSlots) << 16 | uint32_t(kMaxAngles) << 24;
+             uint32_t(kNumSlots) << 16 | uint32_t(kMaxAngles) << 24 | reg::kParamHalfPitch;
     case reg::kCtrl:
       return ctrl_enable_;
     case reg::kStatus: {
@@ -1198,9 +1205,9 @@ bool Block::retire_front(const Record* observed, RecordResult* out) {
 
   // Image
   uint32_t saturated = 0;
-  size_t image_row_bytes = size_t(num_channels_) * 2;
   res.image_base = dp.image_base;
   res.image_rows = dp.row_count;
+  res.image_columns = dp.pitch == 1 ? 2 * num_channels_ : num_channels_;
   res.saturated_known = true;
   if (status == kStatusOk || status == kStatusDropped) {
     EnsembleParams p = dp;
@@ -1216,7 +1223,7 @@ bool Block::retire_front(const Record* observed, RecordResult* out) {
     cnt_out_sat_ += saturated;
     for (uint32_t a = 0; a < count; a++) perf_angles_ += live[a] ? 1 : 0;
   } else if (status == kStatusRfReadErr || status == kStatusImgWriteErr) {
-    memory_.forget(dp.image_base, size_t(dp.row_count) * image_row_bytes);
+    memory_.forget(dp.image_base, size_t(dp.row_count) * image_row_bytes(dp));
     res.saturated_known = false;
     out_sat_known_ = false;
     perf_angles_known_ = false;

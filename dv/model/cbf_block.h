@@ -81,7 +81,8 @@ constexpr uint32_t kAcqFreeMin = 0x7Fu << 8;
 constexpr int kAcqFreeMinShift = 8;
 constexpr uint32_t kAcqFreeReset = 0x4040u;
 
-constexpr uint32_t kIdValue = 0xCBF00310u;
+constexpr uint32_t kIdValue = 0xCBF00311u;
+constexpr uint32_t kParamHalfPitch = 1u << 31;
 }  // namespace reg
 
 enum Status : uint8_t {
@@ -162,6 +163,7 @@ struct RecordResult {
   bool image_written;      // image fully predicted in memory
   uint64_t image_base;
   int image_rows;
+  int image_columns;           // grid columns of a row
   std::vector<int16_t> image;  // empty when no image is predicted
   std::string note;            // why a field is unpredictable, or a model warning
 };
@@ -347,6 +349,7 @@ class Block {
   uint64_t acq_base() const;
   uint64_t desc_base() const;
   uint64_t cpl_base() const;
+  size_t image_row_bytes(const EnsembleParams& p) const;
   int acq_length_setting() const;
   uint32_t read_value(uint32_t addr, uint32_t* check_mask, bool* mapped) const;
   bool writable(uint32_t addr) const;

@@ -9,6 +9,7 @@ namespace cbf {
 constexpr int kMaxChannels = 128;
 constexpr int kMaxAngles = 32;
 constexpr int kHalfAperture = 32;
+constexpr int kMaxOffset = 2 * kHalfAperture;  // widest |D| in half pitches
 constexpr int kWindowTaps = 64;
 constexpr int kNumPhases = 64;
 constexpr int kCoefSets = kNumPhases / 2 + 1;
@@ -26,15 +27,20 @@ struct EnsembleParams {
   uint64_t image_base;
   uint16_t window[64];
   int16_t coef[kCoefSets][kNumTaps];
+  int pitch = 0;  // 0 full, 1 half; 2 and 3 only in invalid descriptors
 };
 
+// Lateral distances D are in half pitches at either pitch
 struct Derived {
-  uint32_t thr[33];
-  uint64_t dsq[33];
-  int64_t C[32], S[32];
-  int cref[32];
+  uint32_t thr[kMaxOffset + 1];  // THR[D], D = 1..64 (index 0 unused)
+  uint64_t dsq[kMaxOffset + 1];  // DSQ[D], D = 0..64
+  int64_t C[32], S[32];          // S of the ensemble's pitch, step per grid column
+  int cref[32];                  // element where the wave leaves the probe
+  int jref[32];                  // c_ref or 2 c_ref, in grid columns
   int fk;
-  int half;  // half aperture: offsets -half .. half-1, M counts m = 1 .. half
+  int half;     // aperture half in elements: 32, or 4 in the reduced build
+  int pitch;    // 0 full, 1 half
+  int columns;  // grid columns: num_channels or 2 num_channels
 };
 
 // Floor shift and sign extension used throughout the contract
@@ -46,15 +52,19 @@ inline int64_t sign_extend(uint64_t value, int bits) {
   return int64_t(field ^ sign) - int64_t(sign);
 }
 
-uint32_t recip(int m);
+uint32_t recip(int v);  // RECIP[V], V = 0..64
 Derived derive(const EnsembleParams& p, int num_channels);
-int64_t tx_q23(const Derived& d, int angle, int c, int r);
+int64_t tx_q23(const Derived& d, int angle, int j, int r);  // j: grid column
 int32_t tx8(int64_t tx);
 uint64_t isqrt(uint64_t v);
-uint32_t rx8(const Derived& d, int r, int abs_d);
-int half_width(const Derived& d, int r);
-int window_index(int d, int M);
-uint32_t weight(const EnsembleParams& p, const Derived& d, int off, int r);
+uint32_t rx8(const Derived& d, int r, int abs_D);  // |D| in half pitches
+int aperture_count(const Derived& d, int r);      // W
+int half_width(const Derived& d, int r);          // V of the pitch
+int window_index(int D, int V, int pitch);
+// Zero outside |D| <= V
+uint32_t weight(const EnsembleParams& p, const Derived& d, int D, int r);
+int offset(const Derived& d, int e, int j);     // D of element e for column j
+bool in_columns(const Derived& d, int e, int j);  // e is one of column j's elements
 int32_t base8(int32_t tx8, int32_t t0);
 int32_t t64(int32_t base, uint32_t rx);
 void phase_coefs(const int16_t table[kCoefSets][kNumTaps], int phase, int16_t h[kNumTaps]);
@@ -71,9 +81,11 @@ struct Acquisition {
 // Sample of row n on one channel, zero outside [0, L)
 int32_t tap_sample(const Acquisition& acq, int ch, int64_t n);
 
+// Column sum A of grid column j at row r
 int32_t column_sum(const EnsembleParams& p, const Derived& d, int angle, const Acquisition& acq,
-                   int c, int r, int num_channels);
+                   int j, int r, int num_channels);
 
+// Image of row_count rows by d.columns grid columns, row-major
 std::vector<int16_t> beamform(const EnsembleParams& p, const std::vector<const Acquisition*>& acqs,
                               int num_channels, uint32_t* saturated);
 

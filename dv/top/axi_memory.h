@@ -120,6 +120,18 @@ class AxiPort {
   // Holds AWREADY and WREADY low until the given cycle
   void stall_writes(uint64_t until) { write_stall_until_ = until; }
   void stall_reads(uint64_t until) { read_stall_until_ = until; }
+  // Holds the responses (R beats or B) of burst number `first` and every later burst of
+  // that direction until the given cycle; earlier bursts are answered as usual
+  void hold_responses(bool write, uint64_t first, uint64_t until) {
+    Hold& h = write ? b_hold_ : r_hold_;
+    h.first = first;
+    h.until = until;
+  }
+  // Burst `number` is next to be answered and its response is due
+  bool response_due(bool write, uint64_t number) const {
+    const std::deque<Burst>& q = write ? b_queue_ : r_queue_;
+    return !q.empty() && q.front().number == number && q.front().due <= now_;
+  }
 
   bool idle() const {
     return aw_pending_.empty() && w_early_.empty() && b_queue_.empty() && r_queue_.empty() &&
@@ -194,12 +206,19 @@ class AxiPort {
     bool last;
   };
 
+  struct Hold {
+    uint64_t first = 0;
+    uint64_t until = 0;
+    bool holds(const Burst& b, uint64_t now) const { return now < until && b.number >= first; }
+  };
+
   void flush() {
     aw_pending_.clear();
     w_early_.clear();
     b_queue_.clear();
     r_queue_.clear();
     aw_count_ = ar_count_ = 0;
+    r_hold_ = b_hold_ = Hold{};
   }
 
   void check_quiet(const AxiOut& o) {
@@ -371,7 +390,8 @@ class AxiPort {
     if (!(seen.bvalid && !o.bready)) {
       drive_.bvalid = false;
       drive_.bresp = kRespOkay;
-      if (!b_queue_.empty() && b_queue_.front().due <= now_ && rng_.percent(knobs_.bvalid_percent)) {
+      if (!b_queue_.empty() && b_queue_.front().due <= now_ && !b_hold_.holds(b_queue_.front(), now_) &&
+          rng_.percent(knobs_.bvalid_percent)) {
         drive_.bvalid = true;
         drive_.bresp = b_queue_.front().error ? b_queue_.front().resp : kRespOkay;
       }
@@ -381,7 +401,8 @@ class AxiPort {
       drive_.rvalid = false;
       drive_.rresp = kRespOkay;
       drive_.rlast = false;
-      if (!r_queue_.empty() && r_queue_.front().due <= now_ && rng_.percent(knobs_.rvalid_percent)) {
+      if (!r_queue_.empty() && r_queue_.front().due <= now_ && !r_hold_.holds(r_queue_.front(), now_) &&
+          rng_.percent(knobs_.rvalid_percent)) {
         const Burst& b = r_queue_.front();
         uint64_t addr = b.addr + uint64_t(b.done) * kBeatBytes;
         uint8_t bytes[kBeatBytes];
@@ -421,6 +442,7 @@ class AxiPort {
   bool quiet_reported_ = false;
   uint64_t write_stall_until_ = 0;
   uint64_t read_stall_until_ = 0;
+  Hold r_hold_, b_hold_;
   uint64_t last_activity_ = 0;
 
   std::deque<Burst> aw_pending_;

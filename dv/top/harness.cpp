@@ -337,7 +337,7 @@ uint16_t Harness::queue_raw(const uint8_t bytes[512]) {
   model_.memory().write(addr, bytes, kDescBytes);
   cbf::Descriptor d = cbf::parse_descriptor(bytes, num_channels_);
   if (d.valid) {
-    ImageRegion r{d.params.image_base, uint64_t(d.params.row_count) * uint64_t(num_channels_) * 2, uint16_t(desc_tail_)};
+    ImageRegion r{d.params.image_base, uint64_t(d.params.row_count) * image_row_bytes(d.params), uint16_t(desc_tail_)};
     for (const ImageRegion& o : regions_) {
       if (r.base < o.base + o.bytes && o.base < r.base + r.bytes) {
         log_.error("test: image at 0x%llx overlaps one still in flight", ull(r.base));
@@ -970,8 +970,8 @@ void Harness::on_record(uint64_t addr, const uint8_t* bytes, bool failed) {
 
 void Harness::check_image(const cbf::RecordResult& res, uint8_t status) {
   if (status == cbf::kStatusInvalid) return;
-  uint64_t row_bytes = uint64_t(num_channels_) * 2;
-  uint64_t bytes = uint64_t(res.image_rows) * row_bytes;
+  const int columns = res.image_columns;
+  uint64_t bytes = uint64_t(res.image_rows) * uint64_t(columns) * 2;
   int want = (status == cbf::kStatusOk || status == cbf::kStatusDropped) ? 1 : 0;
   bool partial = status == cbf::kStatusRfReadErr || status == cbf::kStatusImgWriteErr;
   size_t bad_counts = 0;
@@ -1000,8 +1000,8 @@ void Harness::check_image(const cbf::RecordResult& res, uint8_t status) {
   std::vector<uint8_t> actual(bytes);
   dram_.read(res.image_base, actual.data(), bytes);
   for (int i = 0; i < res.image_rows; i++) {
-    for (int c = 0; c < num_channels_; c++) {
-      size_t k = size_t(i) * size_t(num_channels_) + size_t(c);
+    for (int c = 0; c < columns; c++) {
+      size_t k = size_t(i) * size_t(columns) + size_t(c);
       int16_t got = int16_t(uint16_t(actual[2 * k] | actual[2 * k + 1] << 8));
       int16_t want_pixel = res.image[k];
       bool written = dram_.known(res.image_base + 2 * k);
@@ -1012,8 +1012,8 @@ void Harness::check_image(const cbf::RecordResult& res, uint8_t status) {
       }
     }
   }
-  pixels_checked_ += uint64_t(res.image_rows) * uint64_t(num_channels_);
-  if (bad) log_.error("ensemble %u: %zu of %d pixels differ", res.record.ensemble, bad, res.image_rows * num_channels_);
+  pixels_checked_ += uint64_t(res.image_rows) * uint64_t(columns);
+  if (bad) log_.error("ensemble %u: %zu of %d pixels differ", res.record.ensemble, bad, res.image_rows * columns);
 }
 
 void Harness::check_slots(const cbf::Record& r) {

@@ -151,6 +151,10 @@ class Harness : public AxiPort::Hooks {
   bool small() const { return num_channels_ == 16; }
   uint64_t slot_address(int slot) const { return setup_.acq_base + uint64_t(slot) * (1u << 20); }
   uint64_t image_address(int index) const { return 0x45'0000'0000ull + uint64_t(index) * (2u << 20); }
+  // Bytes of one image row: 2 per grid column, twice as many columns at half pitch
+  uint64_t image_row_bytes(const cbf::EnsembleParams& p) const {
+    return uint64_t(p.pitch == 1 ? 2 * num_channels_ : num_channels_) * 2;
+  }
   // Twelve image buffers in turn, for tests that never have more in flight
   uint64_t next_image() { return image_address(next_image_++ % 12); }
   void set_watchdog(uint64_t cycles) { watchdog_ = cycles; }

@@ -15,9 +15,10 @@ namespace top {
 constexpr int kPixelsPerCycleFull = 16;
 constexpr int kPixelsPerCycleReduced = 4;
 
-inline uint32_t busy_per_angle(const Harness& h, int rows) {
+inline uint32_t busy_per_angle(const Harness& h, int rows, int pitch = 0) {
   int pixels = h.small() ? kPixelsPerCycleReduced : kPixelsPerCycleFull;
-  return uint32_t(rows * h.num_channels() / pixels);
+  int columns = pitch == 1 ? 2 * h.num_channels() : h.num_channels();
+  return uint32_t(rows * columns / pixels);
 }
 
 class StreamMonitor {

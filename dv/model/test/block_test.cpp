@@ -94,19 +94,20 @@ struct Rig {
 };
 
 int16_t image_pixel(const Block& b, const RecordResult& r, int row, int col) {
-  return r.image.at(size_t(row) * b.num_channels() + col);
+  CHECK_EQ(r.image_columns % b.num_channels(), 0);
+  return r.image.at(size_t(row) * size_t(r.image_columns) + size_t(col));
 }
 
 void test_registers() {
   Block b(128);
-  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00310u);
-  CHECK_EQ(b.apb_read(reg::kParam).data, 0x20400880u);
+  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00311u);
+  CHECK_EQ(b.apb_read(reg::kParam).data, 0xA0400880u);
   CHECK_EQ(b.apb_read(reg::kAcqLength).data, 2560);
   CHECK_EQ(b.apb_read(reg::kEqCoef).data, 1024);
   CHECK_EQ(b.apb_read(reg::kEqCoef + 4).data, 0);
   CHECK_EQ(b.apb_read(reg::kStatus).data, 0);
   CHECK_EQ(b.apb_read(reg::kCtrl).data, 0);
-  CHECK_EQ(b.apb_read(0x001).data, 0xCBF00310u);
+  CHECK_EQ(b.apb_read(0x001).data, 0xCBF00311u);
 
   // unmapped: error and zero, also for writes
   for (uint32_t a : {0x01Cu, 0x03Cu, 0x054u, 0x088u, 0x0B0u, 0x0FCu, 0x31Cu, 0x820u, 0xFFCu}) {
@@ -123,7 +124,7 @@ void test_registers() {
 
   // read-only writes are ignored without error
   CHECK(!b.apb_write(reg::kId, 0));
-  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00310u);
+  CHECK_EQ(b.apb_read(reg::kId).data, 0xCBF00311u);
   CHECK(!b.apb_write(reg::kCntIgnoredFrames, 5));
   CHECK_EQ(b.apb_read(reg::kCntIgnoredFrames).data, 0);
 
@@ -186,7 +187,7 @@ void test_registers() {
 
   // reduced build
   Block s(16);
-  CHECK_EQ(s.apb_read(reg::kParam).data, 0x20400210u);
+  CHECK_EQ(s.apb_read(reg::kParam).data, 0xA0400210u);
   CHECK(!s.apb_read(reg::kOffset + 4 * 15).slverr);
   CHECK(s.apb_read(reg::kOffset + 4 * 16).slverr);
   CHECK(!s.apb_read(reg::kMask).slverr);
@@ -1038,6 +1039,73 @@ void test_reduced_build() {
   CHECK(!m.known(kImageBase + 32 * 8));
 }
 
+// Half-pitch images: 256 columns in rows of 512 bytes, 32 columns in 64 bytes reduced
+void test_half_pitch() {
+  Rig rig;
+  Block& b = rig.b;
+  rig.write(reg::kAcqLength, 16);
+  rig.arm();
+  EnsembleParams p = plain(1, 0);
+  p.pitch = 1;
+  rig.queue(p);
+  EnsembleParams bad = plain(1, 1);
+  bad.pitch = 2;
+  rig.queue(bad);
+  bad.pitch = 3;
+  bad.image_base = kImageBase + 2 * 0x100000;
+  rig.queue(bad);
+  uint8_t bytes[512];
+  encode_descriptor(p, false, 0, bytes);
+  CHECK_EQ(bytes[15], 0x40);
+  Descriptor parsed = parse_descriptor(bytes, 128);
+  CHECK(parsed.valid);
+  CHECK_EQ(parsed.params.pitch, 1);
+
+  rig.acquisitions(3, 16);
+  CHECK_EQ(b.records().size(), 3);
+  const RecordResult& r = rig.record(0);
+  CHECK_EQ(r.record.status, kStatusOk);
+  CHECK_EQ(r.image_columns, 256);
+  CHECK_EQ(r.image.size(), 8 * 256);
+  // row 0: the element under an even column, both neighbours of an odd one
+  CHECK_EQ(image_pixel(b, r, 0, 4), 100);
+  CHECK_EQ(image_pixel(b, r, 0, 5), 200);
+  CHECK_EQ(image_pixel(b, r, 0, 255), 100);
+  // row 4 at V = 2: D = -2, 0, 2 under column 10, D = -1, 1 at column 11
+  CHECK_EQ(image_pixel(b, r, 4, 10), 300);
+  CHECK_EQ(image_pixel(b, r, 4, 11), 200);
+  Memory& m = b.memory();
+  CHECK_EQ(m.read32(kImageBase + 4 * 512 + 20), (200u << 16) | 300u);
+  CHECK(m.known(kImageBase + 8 * 512 - 1));
+  CHECK(!m.known(kImageBase + 8 * 512));
+  CHECK_EQ(rig.record(1).record.status, kStatusInvalid);
+  CHECK_EQ(rig.record(2).record.status, kStatusInvalid);
+  CHECK(!m.known(kImageBase + 0x100000));
+
+  // An aborted half-pitch image is forgotten whole
+  b.inject_image_write_error(3);
+  rig.queue(p);
+  rig.acquisitions(1, 16);
+  CHECK_EQ(rig.record(3).record.status, kStatusImgWriteErr);
+  CHECK(!m.known(kImageBase));
+  CHECK(!m.known(kImageBase + 8 * 512 - 1));
+
+  Rig small(16);
+  small.write(reg::kAcqLength, 16);
+  small.arm();
+  small.queue(p);
+  small.acquisition(16, [](int, int c) { return int16_t(c); });
+  CHECK_EQ(small.b.records().size(), 1);
+  const RecordResult& s = small.record(0);
+  CHECK_EQ(s.image_columns, 32);
+  // row 4: column 16 takes elements 7, 8, 9, column 17 elements 8 and 9
+  CHECK_EQ(image_pixel(small.b, s, 4, 16), 24);
+  CHECK_EQ(image_pixel(small.b, s, 4, 17), 17);
+  CHECK_EQ(image_pixel(small.b, s, 0, 31), 15);
+  CHECK(small.b.memory().known(kImageBase + 8 * 64 - 1));
+  CHECK(!small.b.memory().known(kImageBase + 8 * 64));
+}
+
 void test_record_format() {
   Record r{};
   r.ensemble = 0x01020304;
@@ -1098,5 +1166,6 @@ void run_block_tests() {
   test_acq_free();
   test_observed();
   test_reduced_build();
+  test_half_pitch();
   test_record_format();
 }

@@ -61,7 +61,8 @@ void top::test_main(Harness& h) {
   h.expect_statuses(0, {cbf::kStatusOk});
 
   // The image as the block wrote it to memory
-  const size_t pixels = size_t(p.row_count) * size_t(h.num_channels());
+  const int columns = scene::columns(sc);
+  const size_t pixels = size_t(p.row_count) * size_t(columns);
   std::vector<uint8_t> bytes(2 * pixels);
   h.dram().read(p.image_base, bytes.data(), bytes.size());
   std::vector<int16_t> image(pixels);
@@ -74,7 +75,7 @@ void top::test_main(Harness& h) {
     h.log().error("test: %zu of %zu pixels never written", unwritten, pixels);
     return;
   }
-  if (!scene::write_image(image_path, p.row_count, h.num_channels(), image)) {
+  if (!scene::write_image(image_path, p.row_count, columns, image)) {
     h.log().error("test: cannot write %s", image_path.c_str());
     return;
   }
