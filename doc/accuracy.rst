@@ -15,52 +15,60 @@ reaches only 29.9 to 33.4 dB, and with 6 taps and 64 phases it reaches 40.4 to
 43.2 dB in the eight configurations of the comparison (see the tables under Results
 and Choice of the filter). Over the operating range it reaches 40.0 to 46.2 dB, and
 the worst configuration (speckle at ``k`` = 8 with one angle at +10 degrees) keeps
-0.01 dB. Images whose last rows need echoes cut off by the end of the record miss
-40 dB (see Operating range).
+0.01 dB. On the half-pitch grid it reaches 40.1 to 43.1 dB (see Half-pitch grids).
+Images whose last rows need echoes cut off by the end of the record miss 40 dB (see
+Operating range).
 
-``make accuracy`` runs the test cases in ``dv/accuracy`` (among them the
-hand-worked cases of the integer model, ``test_fixed.py``) and then
+``make accuracy`` runs the test cases in ``dv/accuracy`` (among them the hand-worked
+cases of the integer model, ``test_fixed.py``) and then
 ``python3 dv/accuracy/budget.py``, which prints every figure below except those of
-the eleven largest configurations. ``make accuracy-large`` runs those (32 angles and
-4,096 rows) with ``budget.py --set large``, and it is not in CI. The budget exits
-with code 3 when an image of the 6 x 64 filter misses 40 dB, and with 1 when a
-width moves by more than 5% or cannot be measured, a sample or pixel saturates, an
+the largest configurations (32 angles and 4,096 rows). ``make accuracy-large`` runs
+those with ``budget.py --set large``, and it is not in CI. The budget exits with
+code 3 when an image of the 6 x 64 filter misses 40 dB, and with 1 when a width
+moves by more than 5% or cannot be measured, a sample or pixel saturates, an
 intermediate leaves its format, the descriptor check would refuse a configuration,
 or the committed coefficient file differs from what its generator writes. The other
 filters are measured for comparison, and their ratios never fail the run. With
-Debian's NumPy 2.2 and SciPy 1.15 on one core of the shared build machine, the
-budget took 336 and 416 s of CPU time in two runs, its test cases about 50 s, and
-``make accuracy-large`` 252 s. The budget prints its CPU and elapsed time at the
-end of its run. ``make accuracy ACCURACY_JOBS=N`` (``budget.py --jobs N``) spreads
-the configurations of the range over N processes.
+Debian's NumPy 2.2 and SciPy 1.15 on the shared build machine and
+``ACCURACY_JOBS=2``, ``make accuracy`` took 150 and 154 s of CPU time in two runs
+(the budget 133 and 134 s of it), and ``make accuracy-large`` 203 s. The budget
+prints its CPU and elapsed time at the end of its run.
+``make accuracy ACCURACY_JOBS=N`` (``budget.py --jobs N``) spreads the
+configurations of the range over N processes.
 
 Models
 ------
 
-The echo model (``echo.py``) places scatterers at lateral position ``x`` (in
-element pitches, so column units) and depth ``z`` (in rows of round-trip depth).
+The echo model (``echo.py``) places scatterers at lateral position ``x`` (in element
+pitches, so full-pitch column units) and depth ``z`` (in rows of round-trip depth).
 The echo of a scatterer reaches element ``e`` after ``tx + rx`` samples, with
 ``tx = z cos(theta) / 2 + (x - x_ref) k sin(theta)`` and
 ``rx = sqrt(z^2 / 4 + (e - x)^2 k^2)``, where ``k = pitch fs / c`` and ``x_ref`` is
 column 0 for a non-negative sine and column 127 otherwise, as in the numeric
-contract. The pulse is centered on the arrival time and cut at 13 samples, where
-its envelope is below -115 dB. Elements have no directivity and there is no
-attenuation. The RF of all angles is scaled together to a peak of 6,000 and
-rounded to 14 bits. The point scene is a 3 x 3 grid of equal targets at columns
-24, 64 and 104. The speckle scene has Gaussian-weighted scatterers at random
-positions, about half a scatterer per resolution cell. In a one-off run outside
-``make accuracy``, a field five times as dense gave the same ratio with eight
-angles and 0.3 dB more with one.
+contract. The pulse is centered on the arrival time and cut at 13 samples, where its
+envelope is below -115 dB. Elements have no directivity and there is no attenuation.
+The RF of all angles is scaled together to a peak of 6,000 and rounded to 14 bits.
+The point scene is a 3 x 3 grid of equal targets at columns 24, 64 and 104. On the
+half-pitch grid its middle column moves to 64.5, midway between two elements, so
+that those targets peak on odd columns. The speckle scene has Gaussian-weighted
+scatterers at random positions, about half a scatterer per resolution cell. In a
+one-off run outside ``make accuracy``, a field five times as dense gave the same
+ratio with eight angles and 0.3 dB more with one.
 
 The reference (``reference.py``) uses exact transmit and receive delays in double
 precision. It interpolates each channel's record by upsampling it 16 times through
 the FFT, with zeros around the record, and reading the fine grid with a 4-point
 Lagrange interpolator. In the same one-off run this agreed with a direct sinc sum
 over the record to about 95 dB. The budget prints how well the whole reference
-agrees with beamforming the exact continuous echo, 69.7 dB. The aperture is the
-continuous rule ``|d| 4 F k <= r`` capped at offsets -32 to 31, and the window
-index is ``floor(32 (2u + 1) / (2M + 1))`` in floating point. Each contribution is
-weighted by ``w / 512`` so that the reference has the scale of the datapath.
+agrees with beamforming the exact continuous echo, 69.7 dB. A half-pitch column
+``j`` lies exactly at ``j / 2`` pitches for both delays. Offsets ``D`` are counted in
+half pitches, as in the numeric contract. The aperture is the continuous rule
+``|D| 2 F k <= r``, capped at ``D`` = -64 to 62 for a column under an element and
+-63 to 63 for a column between two, and its half-width ``V`` is rounded as the
+datapath rounds it (down to an even count at full pitch, up to at least 1 at half
+pitch). The window index is ``floor(32 (D + V + 1) / (V + 1))`` in floating point,
+and 32 when ``V`` = 1 at half pitch. Each contribution is weighted by ``w / 512``
+so that the reference has the scale of the datapath.
 
 The operating range adds scenes of the same two kinds. An image at the largest
 F-number starts at row 3,072, because from row 0 its aperture has at most two
@@ -77,16 +85,23 @@ named with ``_aperture_end`` places its fourth row of targets by the aperture
 alone, at the deepest row at which every echo the image uses, over the aperture
 and at every angle, ends inside the record (row 4,036 at ``k`` = 4).
 
-The integer model (``fixed.py``) follows the numeric contract step by step in
-int64 NumPy, including the capture offset, mask and equalizer. It checks every
+The integer model (``fixed.py``) follows the numeric contract step by step in int64
+NumPy, including the capture offset, mask and equalizer. It checks every
 intermediate against the width the contract gives it and raises an error when one
 leaves it, so a run also checks the widths. The filter size is a parameter, so the
-same model runs the other filters of the comparison with the widths that follow
-from their size. Its hand-worked cases come from the contract, not from the model.
-They cover phase 0, phases 31 to 33 at the wrap of the stored table, mirrored
-phases, the largest products and sums, and taps that reach before row 0 or past
-``L``. Six taps of -8192 times -2048 give ``y`` = 98,304, which fits in 18 bits, so
-the 19 bits that the contract keeps for ``y`` leave one bit spare.
+same model runs the other filters of the comparison with the widths that follow from
+their size. It forms either grid with the contract's tables in half pitches, and it
+reads taps only where the weight is not zero, because the other contributions are
+zero. Its hand-worked cases come from the contract, not from the model. They cover
+phase 0, phases 31 to 33 at the wrap of the stored table, mirrored phases, the
+largest products and sums, taps that reach before row 0 or past ``L``, the
+half-pitch steps (``S``, ``j_ref``, the odd entries of the tables, ``V`` and the
+window index) and the elements a column takes at either edge of the aperture. At
+full pitch the model gives exactly the compound sums of release 1.0's model: its
+test cases hold the hashes of three images that model made, which reach ``V`` = 64
+and the largest F-number, with both signs of the sine and a nonzero ``T0``. Six taps
+of -8192 times -2048 give ``y`` = 98,304, which fits in 18 bits, so the 19 bits that
+the contract keeps for ``y`` leave one bit spare.
 
 The coefficient generator (``coefgen.py``) designs the stored phase sets and the
 equalizer together. Only phases 0 to 32 are free. Phase ``64 - p`` is phase ``p``
@@ -553,6 +568,96 @@ by -0.09 to +0.35 dB, raised the worst margin within the range from 0.01 to 0.03
 and gave 38.5 and 37.8 dB on the two cut-off scenes. That is too little to change
 the shipped file, so it stays the design for ``G`` = 2. The two misses stand, and
 ``make accuracy-large`` exits with code 3.
+
+Half-pitch grids
+----------------
+
+A half-pitch image has 256 columns, and column ``j`` lies at ``j / 2`` element
+pitches. The datapath forms it with the filter, delays and window of a full-pitch
+image, with lateral distances counted in half pitches, so we hold it to the same
+two criteria. ``make accuracy`` measures 24 configurations on this grid: point
+targets and speckle at ``k`` = 4 and 8, with one angle at 0 and at -20 degrees and
+with eight angles over +-20 degrees, each at ``F`` = 1 and 2. Each has 512 rows
+from row 0 and the scatterers of the full-pitch scenes, except that the middle
+column of point targets sits midway between two elements. Widths are in
+element pitches. Nothing saturated.
+
+========================  ================  =  ======  =============  ===========  ============
+Configuration             Angles (degrees)  F  G (dB)  Measured (dB)  Margin (dB)  Width change
+========================  ================  =  ======  =============  ===========  ============
+point_k4_a8_half          8, -20 to +20     1  3.8     43.0           3.01         0.22%
+point_k4_a8_half_f2       8, -20 to +20     2  2.5     42.2           2.16         0.27%
+point_k4_a1_half          0                 1  0.2     40.4           0.42         0.25%
+point_k4_a1_half_f2       0                 2  0.4     40.8           0.80         0.16%
+point_k4_a1m20_half       -20               1  0.2     40.3           0.28         0.18%
+point_k4_a1m20_half_f2    -20               2  0.5     40.6           0.62         0.21%
+speckle_k4_a8_half        8, -20 to +20     1  3.7     43.1           3.07         -
+speckle_k4_a8_half_f2     8, -20 to +20     2  2.5     42.3           2.29         -
+speckle_k4_a1_half        0                 1  0.3     40.5           0.54         -
+speckle_k4_a1_half_f2     0                 2  0.6     40.9           0.92         -
+speckle_k4_a1m20_half     -20               1  0.3     40.3           0.35         -
+speckle_k4_a1m20_half_f2  -20               2  0.6     40.7           0.73         -
+point_k8_a8_half          8, -20 to +20     1  2.1     41.8           1.75         0.12%
+point_k8_a8_half_f2       8, -20 to +20     2  1.5     41.4           1.36         0.21%
+point_k8_a1_half          0                 1  -0.0    40.3           0.30         0.41%
+point_k8_a1_half_f2       0                 2  0.1     40.5           0.53         0.42%
+point_k8_a1m20_half       -20               1  -0.0    40.1           0.06         0.28%
+point_k8_a1m20_half_f2    -20               2  0.1     40.2           0.18         0.20%
+speckle_k8_a8_half        8, -20 to +20     1  1.7     41.5           1.48         -
+speckle_k8_a8_half_f2     8, -20 to +20     2  1.0     40.9           0.85         -
+speckle_k8_a1_half        0                 1  -0.1    40.2           0.21         -
+speckle_k8_a1_half_f2     0                 2  -0.1    40.4           0.37         -
+speckle_k8_a1m20_half     -20               1  -0.1    40.1           0.07         -
+speckle_k8_a1m20_half_f2  -20               2  -0.0    40.1           0.10         -
+========================  ================  =  ======  =============  ===========  ============
+
+Every half-pitch image meets 40 dB, from 40.06 dB (point targets at ``k`` = 8 with
+one angle at -20 degrees) to 43.07 dB, and every width stays within 0.42% of the
+reference. Against the same configuration at full pitch the ratio moves by -0.42
+to +0.11 dB, except for the eight-angle point scene at ``k`` = 8, which measures
+41.8 dB on the half-pitch grid and 42.7 dB on the full one. Its coherence gain is
+lower on the finer grid (2.1 against 3.5 dB), and the budget's prediction falls
+with it to 41.7 dB, so the error per channel is the same as at full pitch. The 24
+configurations take about 43 s of the budget's CPU time.
+
+Widths on the two grids should not be compared with each other. The eight-angle
+point target at ``k`` = 8 is 0.60 pitches wide at -6 dB on the half-pitch grid and
+1.01 on the full one, because the full grid samples the peak a whole pitch apart
+and the width is interpolated linearly between columns.
+
+The contract rounds the odd entries of ``RECIP`` up. In a one-off run with them
+truncated, the integer model gave 35.4 dB on ``speckle_k8_a1_half`` and 39.9 dB on
+``point_k4_a8_half``, because the window index then falls one step low wherever
+``(D + V + 1) / (V + 1)`` is a whole number of 32nds. Full-pitch images use only
+the even entries and did not change.
+
+``make accuracy-large`` measures eight more half-pitch configurations, at ``F`` = 1:
+32 angles on 512 rows, and one angle over all 4,096 rows of the longest acquisition
+with the scatterers down to the deepest row whose echo the record holds whole (as
+in the ``_end`` scenes of Operating range), each at ``k`` = 4 and 8 with point
+targets and with speckle. They reach 40.1 to 46.2 dB, with widths within 0.30% of
+the reference.
+
+============================  ================  =========  ======  =============  ===========  ============
+Configuration                 Angles (degrees)  Rows       G (dB)  Measured (dB)  Margin (dB)  Width change
+============================  ================  =========  ======  =============  ===========  ============
+point_k4_a32_half             32, -20 to +20    0 to 511   8.9     46.1           6.10         0.12%
+speckle_k4_a32_half           32, -20 to +20    0 to 511   8.8     46.2           6.24         -
+point_k4_a1_half_r4096_end    0                 0 to 4095  4.6     43.2           3.25         0.30%
+speckle_k4_a1_half_r4096_end  0                 0 to 4095  3.0     41.9           1.91         -
+point_k8_a32_half             32, -20 to +20    0 to 511   5.2     43.9           3.89         0.08%
+speckle_k8_a32_half           32, -20 to +20    0 to 511   5.0     44.0           3.98         -
+point_k8_a1_half_r4096_end    0                 0 to 4095  0.2     40.3           0.30         0.13%
+speckle_k8_a1_half_r4096_end  0                 0 to 4095  -0.0    40.1           0.13         -
+============================  ================  =========  ======  =============  ===========  ============
+
+The test cases of ``make accuracy`` compare the integer model with the C++ model of
+the block on two half-pitch scenes, and the images are equal bit for bit. One is
+``point_k4_a8_half``. The other has speckle with one angle at -20 degrees, a nonzero
+``T0`` and ``F`` = 0.125, so ``V`` reaches 64 by row 64 and the even columns take
+the element at ``D`` = -64 with ``window[0]``. ``make accuracy-rtl`` also runs
+``point_k4_a8_half`` through the full-size RTL and checks its image bit for bit
+against both models.
 
 Choice of the filter
 --------------------

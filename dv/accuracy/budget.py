@@ -127,10 +127,11 @@ def delay_samples(desc, k, thetas, rows, phase_counts, count=2000, seed=3):
     rows = np.asarray(rows)
     dsq = np.asarray(fixed.dsq_table(desc.k), dtype=np.int64)
     operand = (rows[None, :].astype(np.int64) ** 2 << 14) + dsq[:, None]
-    m = np.arange(fixed.HALF_APERTURE + 1)[:, None]
-    rx_exact = np.sqrt(rows[None, :] ** 2 / 4.0 + (m * k) ** 2)
+    distance = np.arange(fixed.APERTURE + 1)[:, None] / 2.0
+    rx_exact = np.sqrt(rows[None, :] ** 2 / 4.0 + (distance * k) ** 2)
     rx8 = fixed.receive(desc.k, rows)
     root = fixed.isqrt(operand)
+    offsets = fixed.offsets(desc.pitch)
 
     samples = {"rx": [], "rx_floor256": [], "rx_floor32": [], "tx": []}
     for phases in phase_counts:
@@ -138,11 +139,12 @@ def delay_samples(desc, k, thetas, rows, phase_counts, count=2000, seed=3):
             samples[f"{key}{phases}"] = []
     for angle, theta in enumerate(thetas):
         _, tx8 = fixed.transmit(desc, angle, rows)
-        c = rng.integers(0, fixed.NUM_CHANNELS, count)
-        d = rng.integers(-fixed.HALF_APERTURE, fixed.HALF_APERTURE, count)
+        c = rng.integers(0, desc.columns, count)
+        d = offsets[rng.integers(0, offsets.size, count)]
         i = rng.integers(0, rows.size, count)
         c_ref = 0.0 if np.sin(theta) >= 0.0 else fixed.NUM_CHANNELS - 1.0
-        tx_exact = rows[i] * np.cos(theta) / 2.0 + (c - c_ref) * k * np.sin(theta)
+        position = c / float(1 << desc.pitch)
+        tx_exact = rows[i] * np.cos(theta) / 2.0 + (position - c_ref) * k * np.sin(theta)
         rx = rx_exact[np.abs(d), i]
         exact = tx_exact + rx
         samples["rx"].append(rx8[np.abs(d), i] / 256.0 - rx)
@@ -208,8 +210,8 @@ class Analytic:
         return value
 
 
-def lateral_widths(image, targets, rows, first_row=0):
-    """-6 dB lateral width (columns) of each point target from the envelope."""
+def lateral_widths(image, targets, rows, first_row=0, pitch=fixed.FULL):
+    """-6 dB lateral width (element pitches) of each point target from the envelope."""
     envelope = np.abs(hilbert(image, axis=0))
     level = 10.0 ** (-6.0 / 20.0)
     widths = []
@@ -217,7 +219,7 @@ def lateral_widths(image, targets, rows, first_row=0):
         row = int(z) - first_row
         r0, r1 = max(0, row - 6), min(rows, row + 7)
         profile = envelope[r0:r1].max(axis=0)
-        peak = int(round(x))
+        peak = int(round(x * (1 << pitch)))
         half = profile[peak] * level
         edges = []
         for step in (-1, 1):
@@ -229,7 +231,7 @@ def lateral_widths(image, targets, rows, first_row=0):
                 continue
             inner, outer = profile[c], profile[c + step]
             edges.append(c + step * (inner - half) / (inner - outer))
-        widths.append(edges[1] - edges[0])
+        widths.append((edges[1] - edges[0]) / (1 << pitch))
     return np.array(widths)
 
 
@@ -237,16 +239,17 @@ class Scene:
     """One scene, k and angle set: the RF, the reference image and its descriptor."""
 
     def __init__(self, scene, k, thetas, rows, fnum=FNUM, first_row=0, to_record_end=False,
-                 aperture_end=False):
+                 aperture_end=False, pitch=fixed.FULL):
         """With to_record_end, the scatterers reach down to the deepest row whose echo
         still ends inside the record on every element; otherwise to 24 rows below
         the image. With aperture_end, a point scene gets its deepest targets at the
         deepest row whose echoes end inside the record on the elements the image
-        uses, but no deeper than 8 rows above the end of the image."""
+        uses, but no deeper than 8 rows above the end of the image. At half pitch the
+        middle column of point targets lies midway between two elements."""
         if aperture_end and (scene != "point" or to_record_end):
             raise ValueError("aperture_end takes a point scene without to_record_end")
         self.scene, self.k, self.thetas, self.rows = scene, k, thetas, rows
-        self.fnum, self.first_row = fnum, first_row
+        self.fnum, self.first_row, self.pitch = fnum, first_row, pitch
         self.length = acquisition_length(rows, k, first_row)
         steer = np.max(np.abs(thetas))
         if scene == "point":
@@ -254,7 +257,8 @@ class Scene:
             if aperture_end:
                 columns = [int(x) for x in echo.POINT_COLUMNS]
                 bottom = min(aperture_bottom(thetas, k, self.length, columns), first_row + rows - 8)
-            self.targets = echo.point_targets(rows, first_row, bottom=bottom)
+            lateral = echo.POINT_COLUMNS if pitch == fixed.FULL else echo.HALF_POINT_COLUMNS
+            self.targets = echo.point_targets(rows, first_row, bottom=bottom, columns=lateral)
         else:
             bottom = echo.deepest(self.length, steer, k, SPECKLE_REACH) if to_record_end else None
             self.targets = echo.speckle(rows, first_row=first_row, bottom=bottom)
@@ -263,20 +267,21 @@ class Scene:
 
         grid = np.arange(first_row, first_row + rows)
         self.ref_acc, self.ref_power = reference.beamform(
-            self.rf, thetas, k, fnum, self.window, grid, power=True)
+            self.rf, thetas, k, fnum, self.window, grid, power=True, pitch=pitch)
         self.shift = max(0, int(np.ceil(np.log2(np.abs(self.ref_acc).max() / OUTPUT_PEAK))))
         self.desc = fixed.make_descriptor(thetas, k, fnum, self.window, first_row=first_row,
-                                          row_count=rows, out_shift=self.shift)
+                                          row_count=rows, out_shift=self.shift, pitch=pitch)
         self.reference = self.ref_acc / float(1 << self.shift)
         self.signal = np.sum(self.reference ** 2)
         self.gain = np.sum(self.ref_acc ** 2) / np.sum(self.ref_power)
         phase_counts = sorted({f.phases for f in (SHIPPED, FORMER) + COMPARED})
         self.delta = delay_samples(self.desc, k, thetas, grid, phase_counts)
         if scene == "point":
-            self.ref_widths = lateral_widths(self.reference, self.targets, rows, first_row)
+            self.ref_widths = lateral_widths(self.reference, self.targets, rows, first_row, pitch)
 
     def __str__(self):
-        return f"{self.scene} k={self.k:g} {len(self.thetas)} angle{'s' if len(self.thetas) > 1 else ''}"
+        grid = " half pitch" if self.pitch == fixed.HALF else ""
+        return f"{self.scene} k={self.k:g} {len(self.thetas)} angle{'s' if len(self.thetas) > 1 else ''}{grid}"
 
     def contract_delays(self, filt):
         grid = np.arange(self.first_row, self.first_row + self.rows)
@@ -293,20 +298,24 @@ class Scene:
     def model(self, interpolator, filt):
         """Float beamformer at the contract's delays, in output units."""
         acc = reference.beamform(self.rf, self.thetas, self.k, self.fnum, self.window, self.desc.rows(),
-                                 interpolator=interpolator, delays=self.contract_delays(filt))
+                                 interpolator=interpolator, delays=self.contract_delays(filt),
+                                 pitch=self.pitch)
         return acc / float(1 << self.shift)
 
     def noise(self, coef, filt):
         """Predicted energy (output units) of rounding noise: 14-bit samples, then sums."""
         rows = self.desc.rows()
-        half = fixed.half_width(fixed.thresholds(self.desc.fnum, self.desc.k), rows)
-        weight_sq = np.zeros((fixed.NUM_CHANNELS, self.rows))
-        count = np.zeros((fixed.NUM_CHANNELS, self.rows))
-        for d in range(-fixed.HALF_APERTURE, fixed.HALF_APERTURE):
-            w, _, _ = fixed.weights(self.desc.window, half, d)
-            columns = np.arange(max(0, -d), min(fixed.NUM_CHANNELS, fixed.NUM_CHANNELS - d))
-            weight_sq[columns] += (w / 512.0) ** 2
-            count[columns] += w > 0
+        pitch, columns = self.desc.pitch, self.desc.columns
+        half = fixed.half_width(fixed.thresholds(self.desc.fnum, self.desc.k), rows, pitch)
+        weight_sq = np.zeros((columns, self.rows))
+        count = np.zeros((columns, self.rows))
+        elements = np.arange(fixed.NUM_CHANNELS)
+        for d in fixed.offsets(pitch):
+            w, _, _ = fixed.weights(self.desc.window, half, d, pitch)
+            seen = fixed.column_of(elements, d, pitch)
+            seen = seen[(seen >= 0) & (seen < columns)]
+            weight_sq[seen] += (w / 512.0) ** 2
+            count[seen] += w > 0
         angles = len(self.thetas)
         tap_gain = np.mean(np.sum((filt.expand(coef) / 1024.0) ** 2, axis=1))
         scale = 4.0 ** self.shift
@@ -315,7 +324,7 @@ class Scene:
         products = filt.taps / (12.0 * 256)
         samples = angles * np.sum(weight_sq) * tap_gain / 12.0 / scale
         sums = (angles * (np.sum(weight_sq) * (products + 1.0 / 12) + np.sum(count) / 12.0) / scale
-                + (self.rows * fixed.NUM_CHANNELS / 12.0 if self.shift else 0.0))
+                + (self.rows * columns / 12.0 if self.shift else 0.0))
         return samples, sums
 
 
@@ -331,6 +340,7 @@ class Config:
     first_row: int = 0
     to_record_end: bool = False
     aperture_end: bool = False
+    pitch: int = fixed.FULL
 
     @property
     def thetas(self):
@@ -339,6 +349,8 @@ class Config:
     @property
     def name(self):
         name = f"{self.scene}_k{self.k:g}_{self.angles}"
+        if self.pitch == fixed.HALF:
+            name += "_half"
         if self.fnum != FNUM:
             name += f"_f{self.fnum:g}"
         if self.rows != ROWS:
@@ -351,7 +363,7 @@ class Config:
 
     def build(self):
         return Scene(self.scene, self.k, self.thetas, self.rows, self.fnum, self.first_row,
-                     self.to_record_end, self.aperture_end)
+                     self.to_record_end, self.aperture_end, self.pitch)
 
 
 def range_configs():
@@ -365,6 +377,14 @@ def range_configs():
                 configs.append(Config(scene, k, angles, fnum=FNUM_MAX, first_row=DEEP_FIRST_ROW))
             configs += [Config(scene, k, "a1", fnum=fnum) for fnum in (1.5, 2.0)]
     return configs
+
+
+def half_configs():
+    """Half-pitch grids that make accuracy checks: one angle at 0 and at -20 degrees and
+    eight angles, at F = 1 and 2."""
+    return [Config(scene, k, angles, fnum=fnum, pitch=fixed.HALF)
+            for k in (4.0, 8.0) for scene in ("point", "speckle")
+            for angles in ("a8", "a1", "a1m20") for fnum in (FNUM, 2.0)]
 
 
 def large_configs():
@@ -383,6 +403,12 @@ def large_configs():
                     for scene in ("point", "speckle")]
         configs.append(Config("speckle", k, "a1", rows=LARGE_ROWS))
     configs.append(Config("point", 4.0, "a8", rows=LARGE_ROWS, aperture_end=True))
+
+    # Half pitch: 32 angles, and every row of the longest acquisition
+    for k in (4.0, 8.0):
+        configs += [Config(scene, k, "a32", pitch=fixed.HALF) for scene in ("point", "speckle")]
+        configs += [Config(scene, k, "a1", rows=LARGE_ROWS, to_record_end=True, pitch=fixed.HALF)
+                    for scene in ("point", "speckle")]
     return configs
 
 
@@ -420,7 +446,7 @@ class Measurement:
         self.width_diff = None
         if scene.scene == "point":
             self.widths = lateral_widths(self.pixels.astype(float), scene.targets, scene.rows,
-                                         scene.first_row)
+                                         scene.first_row, scene.pitch)
             diff = np.abs(self.widths / scene.ref_widths - 1.0)
             self.width_diff = np.max(diff) if np.all(np.isfinite(diff)) else np.nan
             self.worst = int(np.nanargmax(diff)) if np.any(np.isfinite(diff)) else 0
@@ -696,7 +722,7 @@ def main():
         failures.append(f"{coefgen.CASE} differs from what {coefgen.COMMAND} writes")
     coef, eq = coefgen.read(args.coef)
 
-    print(f"Grid 128 columns, Hann window, "
+    print(f"Grids of 128 columns and, at half pitch, 256 columns, Hann window, "
           f"{echo.CENTER / 1e6:g} MHz pulse at {echo.BANDWIDTH:.0%} bandwidth, {echo.FS / 1e6:g} MSPS")
     print(f"{SHIPPED} filter: {os.path.relpath(args.coef, coefgen.ROOT)}, equalizer "
           f"{' '.join(str(int(v)) for v in eq)}. {coefgen.CASE} "
@@ -706,7 +732,7 @@ def main():
     done = {}
     if args.set in ("range", "all"):
         notes, done = compare_filters(args.rows, coef, eq, table_float, c_float)
-        configs += range_configs()
+        configs += range_configs() + half_configs()
     if args.set in ("large", "all"):
         configs += large_configs()
     configs = [replace(c, rows=args.rows) if c.rows == ROWS and not c.first_row else c for c in configs]
@@ -734,7 +760,8 @@ def main():
         ratios.append((m.ratio, config.name))
         width, width_diff = m.width_text()
         result = "FAIL" if problems else ("MISS" if miss else "pass")
-        range_rows.append([config.name, s.scene, f"{s.k:g}", len(s.thetas), config.angles, f"{s.fnum:g}",
+        range_rows.append([config.name, s.scene, "half" if s.pitch == fixed.HALF else "full", f"{s.k:g}",
+                           len(s.thetas), config.angles, f"{s.fnum:g}",
                            f"{s.first_row}-{s.first_row + s.rows - 1}", s.length, s.shift, fmt(db(s.gain)),
                            fmt(m.predicted), fmt(m.ratio), fmt(m.ratio - TARGET_DB, 2),
                            f"{m.worst_rows[0]}-{m.worst_rows[1]} {fmt(m.worst_band)}",
@@ -745,7 +772,7 @@ def main():
                            for name, thetas in ANGLE_SETS.items())
     print(f"Operating range, {SHIPPED} filter (dB). Angle sets (degrees): {angle_text}.")
     print("Margin is measured minus the target. Worst rows: the 32-row band with the lowest ratio.")
-    print(table(["configuration", "scene", "k", "angles", "set", "F", "rows", "L", "shift", "G", "predicted",
+    print(table(["configuration", "scene", "pitch", "k", "angles", "set", "F", "rows", "L", "shift", "G", "predicted",
                  "measured", "margin", "worst rows", "width ref/fixed", "width diff %", "saturated",
                  "result"], range_rows))
     worst, name = min(ratios)

@@ -83,14 +83,16 @@ def last_arrival(z_max, theta_max, k):
 
 POINT_DEPTHS = (0.22, 0.52, 0.82)
 POINT_COLUMNS = (24.0, 64.0, 104.0)
+HALF_POINT_COLUMNS = (24.0, 64.5, 104.0)
 
 
-def point_targets(rows, first_row=0, depths=POINT_DEPTHS, bottom=None):
-    """A grid of unit targets at element positions, at fractions `depths` of the image.
+def point_targets(rows, first_row=0, depths=POINT_DEPTHS, bottom=None, columns=POINT_COLUMNS):
+    """A grid of unit targets at lateral positions `columns` (element pitches), at
+    fractions `depths` of the image.
 
     `bottom`, when given, adds a row of targets at that depth.
     """
-    lateral = list(POINT_COLUMNS)
+    lateral = list(columns)
     depth = [first_row + round(rows * f) for f in depths]
     if bottom is not None:
         depth.append(int(np.floor(bottom)))

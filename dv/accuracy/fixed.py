@@ -74,6 +74,27 @@ def capture(raw, equalizer=IDENTITY_EQ, offset=None, mask=None):
     return saturate((v + 512) >> 10, SAMPLE_W)
 
 
+# Grids
+
+FULL, HALF = 0, 1
+# Offsets from a column to its elements are counted in half pitches at either pitch
+APERTURE = 2 * HALF_APERTURE
+
+
+def grid_columns(pitch):
+    return NUM_CHANNELS << pitch
+
+
+def offsets(pitch):
+    """Every offset D an element can have from a column of the grid."""
+    return np.arange(-APERTURE, APERTURE, 2 if pitch == FULL else 1)
+
+
+def column_of(element, d, pitch):
+    """Grid column that sees `element` at offset d (half pitches)."""
+    return element - d // 2 if pitch == FULL else 2 * element - d
+
+
 # Descriptor
 
 @dataclass
@@ -87,10 +108,15 @@ class Descriptor:
     first_row: int = 0
     row_count: int = 512
     out_shift: int = 0
+    pitch: int = FULL
     dropped: set = field(default_factory=set)
 
     def rows(self):
         return np.arange(self.first_row, self.first_row + self.row_count, dtype=np.int64)
+
+    @property
+    def columns(self):
+        return grid_columns(self.pitch)
 
 
 def quantize_angle(theta):
@@ -113,68 +139,89 @@ SPAN_ROWS = 512
 
 def tx_rows(desc):
     """TX_ROWS: the largest transmit spread of a band over its angles, in whole rows."""
-    spread = max((DEPTHS - 1) * c + (NUM_CHANNELS - 1) * abs(slope(desc.k, s))
+    spread = max((DEPTHS - 1) * c + (desc.columns - 1) * abs(slope(desc.k, s, desc.pitch))
                  for s, c in zip(desc.sin, desc.cos))
     return -(-spread >> 23)
 
 
 def band_span_ok(desc):
+    if desc.pitch not in (FULL, HALF):
+        return False
     rows = tx_rows(desc)
     return rows + 16 <= SPAN_ROWS and desc.k <= (SPAN_ROWS - 16 - rows) * desc.fnum * 32
 
 
-# Per-ensemble tables
+# Per-ensemble tables, indexed by D in half pitches
 
 def thresholds(fnum, k):
+    """THR[D] for D = 1..64; entry 0 is not used."""
     fk = 4 * fnum * k
     check(fk, 26, False, "FK")
-    return [min(-((-m * fk) >> 16), MAX_ROWS) for m in range(HALF_APERTURE + 1)]
+    return [min(-((-d * fk) >> 17), MAX_ROWS) for d in range(APERTURE + 1)]
 
 
 def dsq_table(k):
-    return [((m * k) ** 2 + (1 << 7)) >> 8 for m in range(HALF_APERTURE + 1)]
+    return [((d * k) ** 2 + (1 << 9)) >> 10 for d in range(APERTURE + 1)]
 
 
 def recip_table():
-    return [(1 << 21) // (2 * m + 1) for m in range(HALF_APERTURE + 1)]
+    return [(1 << 21) // (v + 1) if v % 2 == 0 else -(-(1 << 21) // (v + 1)) for v in range(APERTURE + 1)]
 
 
-def half_width(thr, rows):
+def aperture_count(thr, rows):
+    """W: how many D in 1..64 have THR[D] <= r, for every row."""
     rows = np.asarray(rows, dtype=np.int64)
-    return sum((np.int64(thr[m]) <= rows).astype(np.int64) for m in range(1, HALF_APERTURE + 1))
+    return sum((np.int64(thr[d]) <= rows).astype(np.int64) for d in range(1, APERTURE + 1))
 
 
-def weights(window, half, d):
-    """Apodization weight of offset d at rows of half-width `half`."""
+def half_width(thr, rows, pitch=FULL):
+    """V in half pitches for every row."""
+    count = aperture_count(thr, rows)
+    return 2 * (count // 2) if pitch == FULL else np.maximum(count, 1)
+
+
+def weights(window, half, d, pitch=FULL):
+    """Apodization weight of offset d (half pitches) at rows of half-width `half` (V)."""
     recip = np.asarray(recip_table(), dtype=np.int64)
     window = np.asarray(window, dtype=np.int64)
-    index = ((2 * (d + half) + 1) * recip[half]) >> 16
+    half = np.asarray(half, dtype=np.int64)
+    index = ((d + half + 1) * recip[half]) >> 16
+
+    # At half pitch the two elements beside a column between elements, the only
+    # ones while V = 1, both take the centre of the window
+    if pitch == HALF:
+        index = np.where(half == 1, WINDOW_TAPS // 2, index)
     inside = abs(d) <= half
+    check(index[inside], 6, False, "window index")
     return np.where(inside, window[np.clip(index, 0, WINDOW_TAPS - 1)], 0), index, inside
 
 
 # Delays
 
-def slope(k, sin_code):
-    return (k * sin_code + (1 << 10)) >> 11
+def slope(k, sin_code, pitch=FULL):
+    """S, the transmit step from one grid column to the next (Q.23)."""
+    if pitch == FULL:
+        return (k * sin_code + (1 << 10)) >> 11
+    return (k * sin_code + (1 << 11)) >> 12
 
 
-def reference_column(sin_code):
-    return 0 if sin_code >= 0 else NUM_CHANNELS - 1
+def reference_column(sin_code, pitch=FULL):
+    """j_ref: the grid column of the element where the wave leaves the probe."""
+    return (0 if sin_code >= 0 else NUM_CHANNELS - 1) << pitch
 
 
 def transmit(desc, angle, rows):
-    """tx (Q.23) and tx8 (Q.8) for every column (axis 0) and row (axis 1)."""
+    """tx (Q.23) and tx8 (Q.8) for every grid column (axis 0) and row (axis 1)."""
     sin_code, cos_code = desc.sin[angle], desc.cos[angle]
-    s = slope(desc.k, sin_code)
-    columns = np.arange(NUM_CHANNELS, dtype=np.int64) - reference_column(sin_code)
+    s = slope(desc.k, sin_code, desc.pitch)
+    columns = np.arange(desc.columns, dtype=np.int64) - reference_column(sin_code, desc.pitch)
     tx = np.asarray(rows, dtype=np.int64)[None, :] * cos_code + columns[:, None] * s
     check(tx, 36, True, "tx")
     return tx, (tx + (1 << 14)) >> 15
 
 
 def receive(k, rows):
-    """rx8 (Q.8) for every |d| = 0..32 (axis 0) and row (axis 1)."""
+    """rx8 (Q.8) for every |D| = 0..64 (axis 0) and row (axis 1)."""
     rows = np.asarray(rows, dtype=np.int64)
     dsq = np.asarray(dsq_table(k), dtype=np.int64)
     check(dsq, 35, False, "DSQ")
@@ -285,31 +332,38 @@ def contribution(y, w):
 
 
 def beamform_angle(samples, desc, angle, coef, filt=FILTER):
-    """Column sums A (columns x rows) of one angle from captured samples."""
+    """Column sums A (grid columns x rows) of one angle from captured samples."""
     samples = np.asarray(samples, dtype=np.int64)
     channels, length = samples.shape
     assert filt.taps <= PAD
     coef = filt.expand(coef)
     check(desc.t0, 21, True, "T0")
+    if desc.pitch not in (FULL, HALF):
+        raise ValueError(f"pitch {desc.pitch} is neither full (0) nor half (1)")
 
     rows = desc.rows()
     _, tx8 = transmit(desc, angle, rows)
-    offsets = np.arange(-HALF_APERTURE, HALF_APERTURE)
-    rx8 = receive(desc.k, rows)[np.abs(offsets)]
-    half = half_width(thresholds(desc.fnum, desc.k), rows)
-    w = np.stack([weights(desc.window, half, d)[0] for d in offsets])
+    d = offsets(desc.pitch)
+    rx8 = receive(desc.k, rows)[np.abs(d)]
+    half = half_width(thresholds(desc.fnum, desc.k), rows, desc.pitch)
+    w = np.stack([weights(desc.window, half, x, desc.pitch)[0] for x in d])
 
     padded = np.zeros((channels, length + 2 * PAD), dtype=np.int64)
     padded[:, PAD:-PAD] = samples
 
-    # Channel by channel, so every tap is read from one short row
-    column_sum = np.zeros((channels, rows.size), dtype=np.int64)
+    # Channel by channel, so every tap is read from one short row. A zero weight
+    # gives a zero contribution, so only the taps inside the aperture are read.
+    column_sum = np.zeros((desc.columns, rows.size), dtype=np.int64)
     for e in range(channels):
-        serves = (e - offsets >= 0) & (e - offsets < channels)
-        columns = e - offsets[serves]
+        columns = column_of(e, d, desc.pitch)
+        serves = (columns >= 0) & (columns < desc.columns)
+        columns = columns[serves]
         n, phase = filt.total_delay(tx8[columns], desc.t0, rx8[serves])
-        y = interpolate(padded[e], n, phase, coef, length, filt)
-        column_sum[columns] += contribution(y, w[serves])
+        weight = w[serves]
+        live = weight != 0
+        a = np.zeros(weight.shape, dtype=np.int64)
+        a[live] = contribution(interpolate(padded[e], n[live], phase[live], coef, length, filt), weight[live])
+        column_sum[columns] += a
 
     check(column_sum, TREE_W, True, "column sum")
     return column_sum
@@ -327,7 +381,7 @@ def beamform(raw, desc, coef, equalizer=IDENTITY_EQ, offset=None, mask=None, len
     Returns the compound sums, the pixels and the capture and output saturation
     counts.
     """
-    acc = np.zeros((NUM_CHANNELS, desc.row_count), dtype=np.int64)
+    acc = np.zeros((desc.columns, desc.row_count), dtype=np.int64)
     capture_saturated = 0
     for angle in range(len(desc.sin)):
         if angle in desc.dropped:

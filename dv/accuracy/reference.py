@@ -3,7 +3,8 @@
 import numpy as np
 
 NUM_CHANNELS = 128
-HALF_APERTURE = 32
+# Offsets D from a column to its elements, in half pitches
+APERTURE = 64
 WINDOW_TAPS = 64
 
 # Band-limited interpolation: the record, with zeros around it, is upsampled by
@@ -81,71 +82,93 @@ class Polyphase:
         return value
 
 
-def exact_delay(theta, k, t0, rows):
-    """Delay function (columns, offsets) -> samples (pairs x rows), for one angle."""
+def grid(pitch):
+    """Grid columns and their offsets D (half pitches) to elements, as in the datapath."""
+    columns = NUM_CHANNELS << pitch
+    offsets = np.arange(-APERTURE, APERTURE, 2 if pitch == 0 else 1)
+    return columns, offsets
+
+
+def column_of(element, offsets, pitch):
+    return element - offsets // 2 if pitch == 0 else 2 * element - offsets
+
+
+def exact_delay(theta, k, t0, rows, pitch=0):
+    """Delay function (grid columns, offsets D) -> samples (pairs x rows), for one angle."""
     c_ref = 0.0 if np.sin(theta) >= 0.0 else NUM_CHANNELS - 1.0
     rows = np.asarray(rows, dtype=np.float64)
-    columns = np.arange(NUM_CHANNELS)[:, None]
-    offsets = np.arange(-HALF_APERTURE, HALF_APERTURE)[:, None]
-    tx = rows[None, :] * np.cos(theta) / 2.0 + (columns - c_ref) * k * np.sin(theta) - t0
-    rx = np.sqrt(rows[None, :] ** 2 / 4.0 + (offsets * k) ** 2)
+    columns, _ = grid(pitch)
+    position = np.arange(columns)[:, None] / float(1 << pitch)
+    distance = np.arange(APERTURE + 1)[:, None] / 2.0
+    tx = rows[None, :] * np.cos(theta) / 2.0 + (position - c_ref) * k * np.sin(theta) - t0
+    rx = np.sqrt(rows[None, :] ** 2 / 4.0 + (distance * k) ** 2)
 
     def delay(columns, offsets):
-        return tx[columns] + rx[offsets + HALF_APERTURE]
+        return tx[columns] + rx[np.abs(offsets)]
 
     return delay
 
 
-def half_width(fnum, k, rows):
-    """Largest |d| with |d| 4 F k <= r, capped at the 64-element aperture."""
+def half_width(fnum, k, rows, pitch=0):
+    """V: the aperture |D| 2 F k <= r in half pitches, capped at 64, as the datapath rounds
+    it for the grid (even at full pitch, at least 1 at half pitch)."""
     rows = np.asarray(rows, dtype=np.float64)
-    m = np.arange(1, HALF_APERTURE + 1, dtype=np.float64)
-    return np.count_nonzero(m[None, :] * 4.0 * fnum * k <= rows[:, None], axis=1)
+    d = np.arange(1, APERTURE + 1, dtype=np.float64)
+    count = np.count_nonzero(d[None, :] * 2.0 * fnum * k <= rows[:, None], axis=1)
+    return 2 * (count // 2) if pitch == 0 else np.maximum(count, 1)
 
 
-def weights(window, half, d):
+def weights(window, half, d, pitch=0):
     window = np.asarray(window, dtype=np.float64)
-    index = np.floor(32.0 * (2.0 * (d + half) + 1.0) / (2.0 * half + 1.0)).astype(np.int64)
+    index = np.floor(32.0 * (d + half + 1.0) / (half + 1.0)).astype(np.int64)
+    if pitch == 1:
+        index = np.where(half == 1, WINDOW_TAPS // 2, index)
     inside = abs(d) <= half
     return np.where(inside, window[np.clip(index, 0, WINDOW_TAPS - 1)], 0.0)
 
 
-def beamform_angle(interpolator, delay, half, window):
-    """Column sums (columns x rows) of one angle, weights scaled by 1/512 as in the datapath.
+def beamform_angle(interpolator, delay, half, window, pitch=0):
+    """Column sums (grid columns x rows) of one angle, weights scaled by 1/512 as in the datapath.
 
     Also returns the sum of the squared contributions, which measures how much of
     the image adds up coherently.
     """
-    offsets = np.arange(-HALF_APERTURE, HALF_APERTURE)
-    w = np.stack([weights(window, half, d) for d in offsets]) / 512.0
-    column_sum = np.zeros((NUM_CHANNELS, half.size))
-    power = np.zeros((NUM_CHANNELS, half.size))
+    columns, offsets = grid(pitch)
+    w = np.stack([weights(window, half, d, pitch) for d in offsets]) / 512.0
+    column_sum = np.zeros((columns, half.size))
+    power = np.zeros((columns, half.size))
 
-    # Channel by channel, so the interpolator reads one channel's record at a time
+    # Channel by channel, so the interpolator reads one channel's record at a time,
+    # and only where the weight is not zero
     for e in range(NUM_CHANNELS):
-        serves = (e - offsets >= 0) & (e - offsets < NUM_CHANNELS)
-        columns = e - offsets[serves]
-        value = interpolator(e, delay(columns, offsets[serves])) * w[serves]
-        column_sum[columns] += value
-        power[columns] += value * value
+        seen = column_of(e, offsets, pitch)
+        serves = (seen >= 0) & (seen < columns)
+        seen = seen[serves]
+        weight = w[serves]
+        live = weight != 0.0
+        value = np.zeros(weight.shape)
+        value[live] = interpolator(e, delay(seen, offsets[serves])[live]) * weight[live]
+        column_sum[seen] += value
+        power[seen] += value * value
     return column_sum, power
 
 
 def beamform(rf, thetas, k, fnum, window, rows, t0=0.0, shift=0,
-             interpolator=BandLimited, delays=None, power=False):
-    """Compounded image (rows x columns) divided by 2^shift.
+             interpolator=BandLimited, delays=None, power=False, pitch=0):
+    """Compounded image (rows x grid columns) divided by 2^shift.
 
     `delays`, when given, holds one delay function per angle in place of the
     exact delays. With `power`, the summed squared contributions (same scale)
     are returned as well.
     """
     rows = np.asarray(rows)
-    half = half_width(fnum, k, rows)
-    acc = np.zeros((NUM_CHANNELS, rows.size))
-    energy = np.zeros((NUM_CHANNELS, rows.size))
+    half = half_width(fnum, k, rows, pitch)
+    columns, _ = grid(pitch)
+    acc = np.zeros((columns, rows.size))
+    energy = np.zeros((columns, rows.size))
     for angle, theta in enumerate(thetas):
-        delay = exact_delay(theta, k, t0, rows) if delays is None else delays[angle]
-        column_sum, column_power = beamform_angle(interpolator(rf[angle]), delay, half, window)
+        delay = exact_delay(theta, k, t0, rows, pitch) if delays is None else delays[angle]
+        column_sum, column_power = beamform_angle(interpolator(rf[angle]), delay, half, window, pitch)
         acc += column_sum
         energy += column_power
     scale = float(1 << shift)

@@ -27,7 +27,8 @@ CONFIGS = [("point", 4.0, budget.EIGHT_ANGLES), ("speckle", 4.0, budget.EIGHT_AN
 # Ends of the range: 32 angles on the usual rows, and every row of a 4,096-sample
 # acquisition with targets down to the deepest row the aperture sees whole
 RANGE_CONFIGS = [budget.Config("point", 4.0, "a32"),
-                 budget.Config("point", 4.0, "a8", rows=budget.LARGE_ROWS, aperture_end=True)]
+                 budget.Config("point", 4.0, "a8", rows=budget.LARGE_ROWS, aperture_end=True),
+                 budget.Config("point", 4.0, "a8", pitch=fixed.HALF)]
 
 
 def config_name(scene, k, thetas, rows=None):
@@ -50,6 +51,8 @@ def write_scene(path, raw, desc, coef, eq, length):
         out.write(f"channels {channels}\nlength {length}\nangles {len(desc.sin)}\n")
         out.write(f"k {desc.k}\nfnum {desc.fnum}\nt0 {desc.t0}\n")
         out.write(f"first_row {desc.first_row}\nrow_count {desc.row_count}\nout_shift {desc.out_shift}\n")
+        if desc.pitch != fixed.FULL:
+            out.write(f"pitch {desc.pitch}\n")
         for a, (s, c) in enumerate(zip(desc.sin, desc.cos)):
             out.write(f"angle {a} {s} {c}\n")
         out.write("window " + " ".join(str(int(w)) for w in desc.window) + "\n")
@@ -169,7 +172,8 @@ def main():
     failures, misses, rows = [], [], []
     for case, (pixels, seconds) in zip(cases, results):
         s = case.scene
-        row = [s.scene, f"{s.k:g}", len(s.thetas), s.rows, s.length, s.shift]
+        row = [s.scene, "half" if s.pitch == fixed.HALF else "full", f"{s.k:g}", len(s.thetas), s.rows,
+               s.length, s.shift]
         if pixels is None:
             failures.append(f"{case.name}: simulation failed (log {case.path}.rtl.log)")
             rows.append(row + ["-"] * 5 + [f"{seconds:.0f}"])
@@ -189,7 +193,7 @@ def main():
             misses.append(f"{case.name}: {ratio:.1f} dB is below {budget.TARGET_DB:g} dB")
         width, change = "-", "-"
         if s.scene == "point":
-            widths = budget.lateral_widths(pixels.astype(float), s.targets, s.rows)
+            widths = budget.lateral_widths(pixels.astype(float), s.targets, s.rows, s.first_row, s.pitch)
             diff = np.abs(widths / s.ref_widths - 1.0)
             worst = int(np.nanargmax(diff)) if np.any(np.isfinite(diff)) else 0
             width = f"{s.ref_widths[worst]:.3f}/{widths[worst]:.3f}"
@@ -201,7 +205,7 @@ def main():
 
     print()
     print(f"RTL image against the reference, F = {budget.FNUM:g}, Hann window")
-    print(budget.table(["scene", "k", "angles", "rows", "L", "shift", "ratio dB", "width ref/RTL",
+    print(budget.table(["scene", "pitch", "k", "angles", "rows", "L", "shift", "ratio dB", "width ref/RTL",
                         "width diff %", "= NumPy", "= C++", "sim s"], rows))
     print(f"Run time {time.time() - start:.0f} s")
     return budget.verdict(misses, failures, f"every RTL image equals both models and is at least "

@@ -19,6 +19,9 @@ struct Scene {
   std::vector<std::vector<int16_t>> rf;  // per angle, [row * num_channels + channel]
 };
 
+// Columns of the scene's image: one per element, or two at half pitch
+inline int columns(const Scene& s) { return s.num_channels << s.params.pitch; }
+
 namespace detail {
 
 inline bool fail(std::string* error, const std::string& why) {
@@ -69,6 +72,9 @@ inline bool read(const std::string& path, Scene* s, std::string* error) {
       fields >> p.row_count;
     } else if (key == "out_shift") {
       fields >> p.out_shift;
+    } else if (key == "pitch") {
+      fields >> p.pitch;
+      if (!fields.fail() && p.pitch != 0 && p.pitch != 1) return fail(error, where() + "pitch must be 0 or 1");
     } else if (key == "angle") {
       int a = -1;
       fields >> a;

@@ -35,7 +35,7 @@ int main(int argc, char** argv) {
   for (const auto& a : acquisitions) angles.push_back(&a);
   uint32_t output_saturated = 0;
   std::vector<int16_t> image = cbf::beamform(s.params, angles, s.num_channels, &output_saturated);
-  if (!scene::write_image(argv[2], s.params.row_count, s.num_channels, image)) {
+  if (!scene::write_image(argv[2], s.params.row_count, scene::columns(s), image)) {
     std::fprintf(stderr, "cannot write %s\n", argv[2]);
     return 1;
   }

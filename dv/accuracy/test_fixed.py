@@ -1,5 +1,7 @@
 """Hand-worked cases of the integer datapath model."""
 
+import hashlib
+
 import numpy as np
 import pytest
 
@@ -30,20 +32,26 @@ def phase_sets(tap):
 # Receive delay
 
 @pytest.mark.parametrize("row, offset, expected", [
-    (0, 3, 3072),  # sqrt(144) = 12.0
+    (0, 6, 3072),  # three elements: sqrt(144) = 12.0
     (3, 0, 384),  # 1.5
     (5, 0, 640),  # 2.5
-    (1, 1, 1032),  # sqrt(16.25) = 4.0311, 1031.97 rounds up
+    (1, 2, 1032),  # one element: sqrt(16.25) = 4.0311, 1031.97 rounds up
+    (0, 3, 1536),  # one and a half elements: 6.0
+    (1, 1, 528),  # half an element: DSQ 4.0, X 4.25, isqrt(1114112) = 1055, (1055 + 1) >> 1
 ])
 def test_receive_delay(row, offset, expected):
     assert fixed.receive(K4, [row])[offset, 0] == expected
 
 
 def test_dsq_rounding():
-    # (5000 m)^2 / 256: 97656.75 and 878906.75 both round down
+    # (5000 D)^2 / 1024: 97656.25 and 878906.25 at D = 2 and 6 round down, as release 1.0's
+    # (5000 m)^2 / 256 did; 24414.06 at D = 1 rounds down and 219726.56 at D = 3 up
     table = fixed.dsq_table(5000)
-    assert table[1] == 97656
-    assert table[3] == 878906
+    assert len(table) == 65
+    assert table[2] == 97656
+    assert table[6] == 878906
+    assert table[1] == 24414
+    assert table[3] == 219727
 
 
 def test_isqrt_edges():
@@ -68,14 +76,44 @@ def test_transmit_straight():
 ])
 def test_slope_rounding(k, sin, expected):
     assert fixed.slope(k, sin) == expected
+    assert fixed.slope(k, sin, fixed.FULL) == expected
+
+
+@pytest.mark.parametrize("k, sin, expected", [
+    (K4, 1 << 21, 1 << 23),  # half of 2.0 per grid column
+    (K4, -(1 << 21), -(1 << 23)),
+    (5000, 3, 4),  # 17048 / 4096 = 4.16, where the full-pitch step is 7
+    (5000, -3, -4),  # -12952 / 4096 = -3.16, floor
+    (5000, 1, 1),  # 7048 / 4096 = 1.72
+])
+def test_half_pitch_slope_rounding(k, sin, expected):
+    assert fixed.slope(k, sin, fixed.HALF) == expected
 
 
 def test_negative_angle_reference_column():
     # S = -2.0: column 127 is the reference, column 0 is 127 x 2.0 = 254 samples later
     desc = descriptor(sin=[-(1 << 21)])
     tx, tx8 = fixed.transmit(desc, 0, [0])
+    assert tx.shape == (128, 1)
     assert tx[127, 0] == 0
     assert tx8[0, 0] == 254 * 256
+
+
+def test_half_pitch_transmit():
+    # S = -1.0 per grid column: column 254 (element 127) is the reference, column 0 is
+    # 254 samples later as at full pitch, and column 255 one sample earlier than 254
+    desc = descriptor(sin=[-(1 << 21)], pitch=fixed.HALF)
+    tx, tx8 = fixed.transmit(desc, 0, [0, 2])
+    assert tx.shape == (256, 2)
+    assert tx[254, 0] == 0
+    assert tx8[0, 0] == 254 * 256
+    assert tx8[255, 0] == -256
+    assert tx8[1, 1] == 253 * 256 + 256  # 253 columns of 1.0, and row 2 at C = 0.5
+
+    # A non-negative sine keeps column 0 as the reference: S = 1.0 at k = 4 and 30 degrees
+    tx, _ = fixed.transmit(descriptor(sin=[1 << 21], pitch=fixed.HALF), 0, [0])
+    assert tx[0, 0] == 0
+    assert tx[255, 0] == 255 << 23
 
 
 @pytest.mark.parametrize("tx8, t0, rx8, n, phase", [
@@ -100,45 +138,91 @@ def test_total_delay_width():
         fixed.total_delay(np.array([(1 << 22) - 2]), 0, np.array([0]))
 
 
-# Aperture and apodization
+# Aperture and apodization, in half pitches
 
 def test_half_width_f1_k4():
+    # Release 1.0's THR[m] = 16 m and M = 0, 0, 1, 1, 2, 31, 32, 32 are THR[2m] and V = 2M
     thr = fixed.thresholds(F1, K4)
-    assert thr[:4] == [0, 16, 32, 48]
-    rows = [0, 15, 16, 31, 32, 511, 512, 4095]
-    assert list(fixed.half_width(thr, rows)) == [0, 0, 1, 1, 2, 31, 32, 32]
+    assert len(thr) == 65
+    assert thr[0:8:2] == [0, 16, 32, 48]
+    assert thr[1] == 8 and thr[64] == 512
+    rows = [0, 7, 8, 15, 16, 31, 32, 511, 512, 4095]
+    assert list(fixed.aperture_count(thr, rows)) == [0, 0, 1, 1, 2, 3, 4, 63, 64, 64]
+    assert list(fixed.half_width(thr, rows)) == [0, 0, 0, 0, 2, 2, 4, 62, 64, 64]
+    assert list(fixed.half_width(thr, rows, fixed.FULL)) == [0, 0, 0, 0, 2, 2, 4, 62, 64, 64]
+    assert list(fixed.half_width(thr, rows, fixed.HALF)) == [1, 1, 1, 1, 2, 3, 4, 63, 64, 64]
 
 
 def test_half_width_ceiling():
-    # FK = 320000 / 2^16 = 4.88 rows per element
+    # FK / 2^17 = 320000 / 2^17 = 2.44 rows per half pitch: THR 3, 5, 8, 10
     thr = fixed.thresholds(F1, 5000)
-    assert thr[1:3] == [5, 10]
-    assert list(fixed.half_width(thr, [4, 5, 9, 10])) == [0, 1, 1, 2]
+    assert thr[1:5] == [3, 5, 8, 10]
+    assert list(fixed.half_width(thr, [2, 3, 4, 5, 9, 10])) == [0, 0, 0, 2, 2, 4]
+    assert list(fixed.half_width(thr, [2, 3, 4, 5, 9, 10], fixed.HALF)) == [1, 1, 1, 2, 3, 4]
 
 
 def test_threshold_cap():
-    # FK = 66845700 / 2^16 = 1019.98 rows per element, so m = 5 passes row 4096
+    # FK / 2^17 = 66845700 / 2^17 = 509.99 rows per half pitch, so D = 9 passes row 4096
     thr = fixed.thresholds(255, 65535)
-    assert thr[4] == 4080
-    assert thr[5] == 4096
-    assert fixed.half_width(thr, [4095])[0] == 4
+    assert thr[8] == 4080
+    assert thr[9] == 4096
+    assert thr[10] == 4096
+    assert fixed.half_width(thr, [4095])[0] == 8
+    assert fixed.half_width(thr, [4095], fixed.HALF)[0] == 8
+
+
+def test_reciprocals():
+    # floor(2^21 / (V + 1)) for even V, ceil for odd V
+    recip = fixed.recip_table()
+    assert len(recip) == 65
+    assert recip[:4] == [2097152, 1048576, 699050, 524288]
+    assert recip[5] == 349526  # 349525.33 rounded up
+    assert recip[9] == 209716  # 209715.2 rounded up
+    assert recip[63] == 32768
+    assert recip[64] == 32263
 
 
 @pytest.mark.parametrize("half, d, index", [
+    # Release 1.0's cases (M, d) at V = 2M and D = 2d
     (0, 0, 32),
-    (1, -1, 10), (1, 0, 31), (1, 1, 53),
-    (32, -32, 0), (32, 0, 31), (32, 31, 62),
+    (2, -2, 10), (2, 0, 31), (2, 2, 53),
+    (64, -64, 0), (64, 0, 31), (64, 62, 62),
 ])
 def test_window_index(half, d, index):
     window = np.arange(64) * 10
+    for pitch in (fixed.FULL, fixed.HALF):
+        w, idx, inside = fixed.weights(window, np.array([half]), d, pitch)
+        assert idx[0] == index
+        assert w[0] == 10 * index
+        assert inside[0]
     w, idx, inside = fixed.weights(window, np.array([half]), d)
+    assert idx[0] == index
+
+
+@pytest.mark.parametrize("half, d, index", [
+    (1, -1, 32), (1, 0, 32), (1, 1, 32),  # V = 1 takes the centre
+    (3, -3, 8), (3, -1, 24), (3, 1, 40), (3, 3, 56),  # 8 (D + 4), exact
+    (5, -3, 16),  # 3 x 349526 = 1048578: 16.00003, where 349525 gives 15
+    (5, -2, 21), (5, 1, 37),  # 21.33 and 37.33
+    (63, -63, 0), (63, 63, 63),
+    (64, 63, 63),  # 128 x 32263 >> 16 = 63.01
+    (2, 1, 42),  # an odd offset at even V: 4 x 699050 >> 16 = 42.67
+    (2, -2, 10), (2, 0, 31),  # even offsets as at full pitch
+])
+def test_half_pitch_window_index(half, d, index):
+    window = np.arange(64) * 10
+    w, idx, inside = fixed.weights(window, np.array([half]), d, fixed.HALF)
     assert idx[0] == index
     assert w[0] == 10 * index
     assert inside[0]
 
 
 def test_outside_aperture_weighs_zero():
-    w, _, inside = fixed.weights(np.full(64, 1023), np.array([3]), -4)
+    for pitch in (fixed.FULL, fixed.HALF):
+        w, _, inside = fixed.weights(np.full(64, 1023), np.array([6]), -8, pitch)
+        assert not inside[0]
+        assert w[0] == 0
+    w, _, inside = fixed.weights(np.full(64, 1023), np.array([1]), 2, fixed.HALF)
     assert not inside[0]
     assert w[0] == 0
 
@@ -391,6 +475,98 @@ def test_phase_selects_set():
     assert sums[0, 1] == 32
 
 
+def test_half_pitch_row_zero_keeps_two_elements():
+    # Flat RF, identity filter, weight 512: rows below 16 have V = 1, so an even column
+    # sums its own element and an odd column the two beside it (D = -1 and 1). Row 16
+    # has V = 2 (three and two elements), row 24 V = 3 (three and four).
+    sums = fixed.beamform_angle(flat(), descriptor(pitch=fixed.HALF, row_count=32), 0, phase_sets(2))
+    assert sums.shape == (256, 32)
+    assert np.all(sums[0::2, 0:16] == 100)
+    assert np.all(sums[1:255:2, 0:16] == 200)
+    assert np.all(sums[255, 0:16] == 100)
+    assert np.all(sums[2:254:2, 16] == 300) and np.all(sums[1:255:2, 16] == 200)
+    assert np.all(sums[2:254:2, 24] == 300) and np.all(sums[3:253:2, 24] == 400)
+    assert list(sums[[0, 1, 254, 255], 24]) == [200, 300, 200, 200]
+
+
+def test_whole_aperture_edges():
+    # F = 1/16 gives THR[D] = ceil(D / 2), so V = 64 from row 32 at either pitch. An even
+    # column reaches from D = -64 to 62 (32 elements before its own, 31 after), an odd
+    # one from -63 to 63 (32 either side).
+    desc = descriptor(fnum=1, row_count=48)
+    full = fixed.beamform_angle(flat(length=256), desc, 0, phase_sets(2))
+    assert full[64, 40] == 6400
+    assert full[0, 40] == 3200
+    assert full[127, 40] == 3300
+    desc.pitch = fixed.HALF
+    half = fixed.beamform_angle(flat(length=256), desc, 0, phase_sets(2))
+    assert list(half[[128, 129], 40]) == [6400, 6400]
+    assert list(half[[0, 1, 254, 255], 40]) == [3200, 3300, 3300, 3200]
+
+
+def test_half_pitch_window_at_row_zero():
+    # The two elements beside an odd column take window[32] at V = 1, and an even
+    # column's own element too
+    window = np.arange(64) * 10
+    sums = fixed.beamform_angle(flat(), descriptor(pitch=fixed.HALF, window=window, row_count=8), 0,
+                                phase_sets(2))
+    # y = 100, a = (100 x 320 + 256) >> 9 = 63
+    assert np.all(sums[0::2, 0] == 63)
+    assert np.all(sums[1:255:2, 0] == 126)
+
+
+def test_half_pitch_image_size():
+    desc = descriptor(pitch=fixed.HALF, row_count=8, out_shift=1)
+    result = fixed.beamform([flat()], desc, phase_sets(2))
+    assert result["pixels"].shape == (8, 256)
+    assert result["acc"].shape == (8, 256)
+
+
+def test_pitch_code_checked():
+    with pytest.raises(ValueError):
+        fixed.beamform_angle(flat(), descriptor(pitch=2), 0, phase_sets(2))
+    assert not fixed.band_span_ok(descriptor(fnum=2, pitch=2))
+
+
+# Full pitch as in release 1.0
+
+def pattern(seed, rows, columns, span):
+    """Integers in -span..span from a multiplicative hash, the same on every machine."""
+    c = np.arange(columns, dtype=np.int64)[None, :]
+    n = np.arange(rows, dtype=np.int64)[:, None]
+    h = (c * 7919 + n * 104729 + seed * 1000003) * 2654435761 % (1 << 32)
+    return h % (2 * span + 1) - span
+
+
+def hann():
+    i = np.arange(64)
+    return np.rint(1023 * (0.5 - 0.5 * np.cos(2 * np.pi * (i + 0.5) / 64))).astype(np.int64)
+
+
+# SHA-256 of the compound sums (little-endian int64, rows x columns) that release 1.0's
+# model gave for these ensembles, with hashed RF and coefficients. Between them they reach V = 64 with window[0] = 1,
+# both signs of the sine, a nonzero T0, a deep first row and the largest F-number.
+RELEASE_1_0 = [
+    (dict(sin=[728340, -1434536], cos=[4130538, 3941357], k=K4, fnum=2, row_count=80, out_shift=5),
+     1100, "bef29bfce4ee6dcfdbcf974fb86e61331b47d4fb54065f7dd527391f345505c6"),
+    (dict(sin=[1434536], cos=[3941357], k=2 * K4, fnum=F1, first_row=400, row_count=32, t0=1000),
+     1800, "a6b4d74050c334fc7d969ebe23509f4f5d2eb2d0d791c714415c565ca39d230d"),
+    (dict(sin=[-300000], cos=[4183554], k=21709, fnum=255, first_row=3000, row_count=16, t0=-2000),
+     4096, "254d2f90d23a845a9827163bf78c03e293f5af0772c02da4eb46792ecc481ddc"),
+]
+
+
+@pytest.mark.parametrize("settings, length, digest", RELEASE_1_0)
+def test_full_pitch_as_release_1_0(settings, length, digest):
+    coef = pattern(99, 33, 6, 2047)
+    desc = descriptor(window=hann(), **settings)
+    raw = [pattern(a, fixed.NUM_CHANNELS, length, 3000) for a in range(len(desc.sin))]
+    result = fixed.beamform(raw, desc, coef, (1231, -531, 104))
+    assert result["capture_saturated"] == 0
+    assert np.abs(result["acc"]).max() > 1000
+    assert hashlib.sha256(result["acc"].astype("<i8").tobytes()).hexdigest() == digest
+
+
 # Descriptor check: band span
 
 def test_band_span_straight():
@@ -411,6 +587,17 @@ def test_band_span_steered_k8():
         assert not fixed.band_span_ok(desc)
         desc.fnum = 8
         assert fixed.band_span_ok(desc)
+
+
+def test_band_span_half_pitch():
+    # 20 degrees at k = 8: S = (32,768 x 1,434,536 + 2^11) >> 12 = 11,476,288, so
+    # 255 S + 7 C = 2,954,042,939 is 352.1 rows and TX_ROWS = 353. Then K = 32,768
+    # needs 143 * 32 * FNUM >= 32,768, FNUM 8 as at full pitch.
+    desc = descriptor(sin=[1434536], cos=[3941357], k=2 * K4, fnum=7, pitch=fixed.HALF)
+    assert fixed.tx_rows(desc) == 353
+    assert not fixed.band_span_ok(desc)
+    desc.fnum = 8
+    assert fixed.band_span_ok(desc)
 
 
 def test_band_span_too_wide():

@@ -66,6 +66,39 @@ def test_scene(driver, coefficients, tmp_path, scene, k, thetas):
     compare(driver, tmp_path, rf, desc, coef, eq, length, result)
 
 
+# The eight-angle scene of the RTL run, and one angle at -20 degrees with a T0 and so low
+# an F-number that V reaches 64 by row 64, where even columns take D = -64 at window[0]
+HALF_SCENES = [("point", 4.0, budget.EIGHT_ANGLES, 1.0, ROWS, 0),
+               ("speckle", 4.0, budget.MINUS_TWENTY, 0.125, 128, -300)]
+
+
+@pytest.mark.parametrize("scene,k,thetas,fnum,rows,t0", HALF_SCENES,
+                         ids=[f"{c[0]}_k{c[1]:g}_a{len(c[2])}_f{c[3]:g}_half" for c in HALF_SCENES])
+def test_half_pitch_scene(driver, coefficients, tmp_path, scene, k, thetas, fnum, rows, t0):
+    coef, eq = coefficients
+    if scene == "point":
+        targets = echo.point_targets(rows, columns=echo.HALF_POINT_COLUMNS)
+    else:
+        targets = echo.speckle(rows)
+    length = budget.acquisition_length(rows, k)
+    rf = echo.acquire(targets, thetas, k, length)
+    window = budget.hann_window()
+    assert window[0] > 0
+
+    desc = fixed.make_descriptor(thetas, k, fnum, window, row_count=rows, t0=t0, pitch=fixed.HALF)
+    assert fixed.band_span_ok(desc)
+    result = fixed.beamform(rf, desc, coef, eq)
+    shift = max(0, int(np.ceil(np.log2(np.abs(result["acc"]).max() / budget.OUTPUT_PEAK))))
+    result["pixels"], result["output_saturated"] = fixed.output(result["acc"], shift)
+    assert result["pixels"].shape == (rows, 256)
+    assert np.abs(result["pixels"]).max() > 10000
+    if fnum < 1.0:
+        assert fixed.half_width(fixed.thresholds(desc.fnum, desc.k), desc.rows(), fixed.HALF).max() == 64
+
+    desc.out_shift = shift
+    compare(driver, tmp_path, rf, desc, coef, eq, length, result)
+
+
 def test_saturation(driver, coefficients, tmp_path):
     """RF at full scale and too small an output shift, so both models saturate."""
     coef, eq = coefficients
