@@ -67,6 +67,9 @@ The scheduler walks every ensemble as follows::
         for each band of 8 rows in the tile
           for p = 0 .. 63: columns p and p + 64, 16 pixels per cycle
 
+A half-pitch ensemble has tiles of 256 rows and runs each band as two half-bands
+(see Half-pitch grids below).
+
 One (tile, angle) pass is a segment. The angles of a tile meet in the compound
 accumulator, which holds the tile's running sum. The first pass writes it, middle
 passes add to it, and the last pass adds and sends the sum to the output stage
@@ -92,6 +95,47 @@ needs one table of 64 offsets per row. The table is loaded into a ring of 64
 positions that turns one place per cycle, and slice ``e`` reads position
 ``e mod 64``. Slices ``e`` and ``e + 64`` always see the same offset, and no slice
 needs a wide multiplexer.
+
+Half-pitch grids
+----------------
+
+A half-pitch ensemble asks for 256 columns at half the element pitch. We keep the
+array at 16 pixels per cycle and run each band of 8 rows twice, as two half-bands
+``h`` = 0 and ``h`` = 1 of 64 cycles each. Half-band ``h`` is a full-pitch band
+shifted by half a pitch: in cycle ``p`` it forms grid columns ``2p + h`` and
+``2p + 128 + h``, and slice ``e`` sees the offset ``D = 2 (e - p) - h`` in half
+pitches. At ``h`` = 0 a slice serves the low column for ``e - p`` in -32 to 31 as
+before, and at ``h`` = 1 for ``e - p`` in -31 to 32, which is symmetric about a
+column between two elements. The two ranges never overlap the high column's, so the
+ring of 64 positions, the rotation and the trees keep their structure, and only the
+column decode and the table's offsets take ``h``. For example, at ``p`` = 10 and
+``h`` = 1 slice 42 serves grid column 21 (10.5 pitches) with ``D`` = 63, where at
+``h`` = 0 it served column 74.
+
+Every lateral distance is counted in half pitches, whatever the pitch, so the
+threshold, square and reciprocal tables have one entry per half pitch and a
+full-pitch ensemble simply uses the even entries. This keeps one datapath and makes
+the full-pitch images of the earlier release come out bit for bit. The transmit
+step of the incremental sum is the step per grid column, rounded for its pitch, so
+the half step is exact in the sum rather than the rounded half of a rounded step.
+
+The two halves are one unit of issue. The scheduler prepares both tables before it
+issues ``h`` = 0, issues ``h`` = 1 right behind it, and lets an abort act only
+between bands. An ``h`` = 1 issued for an ensemble that was aborted meanwhile runs
+through the array and is dropped by the output stage like any band of that
+ensemble. This way an output band buffer is never left holding half a band. A
+half-pitch band takes one credit and one of the four band buffers, which hold
+8 x 256 pixels each in RAM macros, from its ``h`` = 0 until its rows have drained
+as eight raster rows of eight beats.
+
+The compound tile keeps its 65,536 pixels, so a half-pitch tile has 256 rows of 256
+columns and 32 bands, addressed by band, half and pair. A 2,560-row half-pitch
+angle is 10 tiles, 40,960 cycles. Each tile re-reads its dependent range, which
+now spans both grid ends: at a negative sine column 127.5 lies half a pitch past
+the element where the wave leaves the probe, so its transmit term is ``-|S| / 2``
+and it holds the band's lowest tap. The band ranges and the descriptor's span check
+take both ends for either sign, and an assertion checks that every tap the array
+reads lies inside its band's range.
 
 Stream positions and the window
 -------------------------------
@@ -128,8 +172,11 @@ cycles after its issue. It guards the constants against a longer write path and
 never looks at a landing time.
 
 A band's range comes from the same arithmetic as the delay generator. The minimum
-delay is at its first row, offset 0 and the leading transmit column, the maximum at
-its last row, the trailing column and the widest aperture offset. Both are clipped
+delay is at its first row, offset 0 and the grid end with the lower transmit term,
+the maximum at its last row, the other end and the widest aperture offset. Both grid
+ends are evaluated for either sign of the sine, because at half pitch with a
+negative sine the last column lies past the element where the wave leaves the probe.
+The lower end's extra add costs the range unit one more cycle. Both are clipped
 to the acquisition, so a band near the end of the acquisition never waits for a row
 that will not come.
 
@@ -162,8 +209,11 @@ backpressure. The scheduler holds one credit per free buffer.
      - 917,504 flop bits
    * - compound accumulator
      - 2 Mbit in 32 macros of 256 x 256
-   * - capture FIFO, band buffers, delay tables
-     - 57 kbit, 64 kbit, about 32 kbit
+   * - capture FIFO, delay tables
+     - 57 kbit, about 32 kbit
+   * - output band buffers
+     - 128 kbit in 8 macros of 256 x 256 (a quarter of each used), and 8 kbit of
+       staging flops
 
 Internal interfaces
 -------------------
@@ -196,7 +246,8 @@ Delay generator (``cbf_delay_gen``)
      - ``logic [1:0]``
      - bank's derived tables are valid; cleared in the cycle after ``i_cfg_load``
    * - ``o_thr``, ``o_dsq``, ``o_slope``
-     - per bank, ``THR[1..32]``, ``DSQ[0..32]``, ``slope_t`` per angle
+     - per bank, ``THR[1..64]``, ``DSQ[0..64]`` (in half pitches), and per angle
+       the ``S`` of the bank's pitch
      - the derived tables, also read by the scheduler for band ranges; valid
        while ``o_cfg_ready`` is set
    * - ``i_prep_valid``, ``o_prep_ready``, ``i_prep_band``
@@ -217,11 +268,14 @@ Delay generator (``cbf_delay_gen``)
      - one beat per band cycle, a fixed latency after ``i_issue``
    * - ``o_base``
      - ``base_t [NUM_DEPTHS-1:0][1:0]``
-     - ``tx8 - T0 + 2`` of depth ``j`` for column ``p`` (index 0) and
-       ``p + NUM_PAIRS`` (index 1)
+     - ``tx8 - T0 + 2`` of depth ``j`` for the low column (index 0) and the high
+       column (index 1): grid columns ``p`` and ``p + NUM_PAIRS``, or ``2p + h``
+       and ``2p + 2 NUM_PAIRS + h`` at half pitch
    * - ``o_ring``
      - ``dly_entry_t [APERTURE-1:0][NUM_DEPTHS-1:0]``
-     - ring position ``i`` holds offset ``((i - p + 32) mod 64) - 32`` of each depth
+     - ring position ``i`` holds the entry of ``D = 2 d - h``, with
+       ``d = ((i - p + 32 - h) mod 64) - 32 + h`` the element offset of the low
+       column, for each depth
 
 The table of a band is its 8 rows by 64 offsets of ``{rx8, w}``. Tables are built
 one band ahead into two buffers, so a band can be prepared while the previous one
@@ -247,15 +301,21 @@ Because the ready cannot see an issue still in the scheduler's register, the
 scheduler never issues in two cycles in a row. The issue register does cost a cycle
 for a band that waited for its rows or for a credit while the array was empty.
 
-The half-width ``M`` of a row is decoded rather than counted. ``THR[m]`` never
-falls as ``m`` grows, because it is a ceiling and a clamp of ``m * FK``, so the
-thresholds a row meets are always ``1`` to ``M``. The builder takes ``M`` as the
-position of the last threshold met, with one OR per result bit. Because the setup
-derives ``THR`` without truncating ``m * FK``, this holds for any ``K`` and
-``FNUM``, even codes the descriptor check refuses. It also relies on a bank's tables
-staying unchanged while the bank is in use. An assertion checks on every row that
-the compares form such a code. For example, a row that meets ``THR[1]`` to
-``THR[5]`` gives the compare bits ``0...011111`` and ``M`` = 5.
+The set-up derives ``THR`` and ``DSQ`` in two lanes, one for even and one for odd
+``D``, so a bank's 65 entries take no longer than the 33 of the earlier release.
+The square ``(D k)^2`` is formed from byte products of kept operand copies, so that
+each stage holds one add of at most 24 bits.
+
+The aperture count ``W`` of a row is decoded rather than counted. ``THR[D]`` never
+falls as ``D`` grows, because it is a ceiling and a clamp of ``D * FK``, so the
+thresholds a row meets are always ``1`` to ``W``. The builder takes ``W`` as the
+position of the last threshold met, with one OR per result bit, and derives the
+half-width ``V`` for the band's pitch. Because the setup derives ``THR`` without
+truncating ``D * FK``, this holds for any ``K`` and ``FNUM``, even codes the
+descriptor check refuses. It also relies on a bank's tables staying unchanged while
+the bank is in use. An assertion checks on every row that the compares form such a
+code. For example, a row that meets ``THR[1]`` to ``THR[5]`` gives the compare bits
+``0...011111`` and ``W`` = 5, so ``V`` = 4 at full pitch and 5 at half pitch.
 
 Channel buffers (``cbf_chbuf``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -335,14 +395,16 @@ picks the set of the beat's bank once, a cycle before the slices take it. It dri
 the channel buffers' read port (``o_rd_valid``, ``o_rd_block``) and takes
 ``i_rd_data``. For each beat it produces ``o_valid``, ``o_ctx``,
 ``contrib_t [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_contrib`` and
-``col_sel_e [NUM_CHANNELS-1:0] o_sel``, and ``o_read_done`` pulses once per band in
+``col_sel_e [NUM_DEPTHS-1:0][NUM_CHANNELS-1:0] o_sel`` (one copy per depth), and
+``o_read_done`` pulses once per band or half-band in
 the cycle its last window comes back from the buffers, ``CHBUF_RD_LAT`` cycles after
 its last read request. Taking it from the returning data means the scheduler can
 never free a row that a read in flight still fetches, whatever the buffers' read
 latency.
 
-Slice ``e`` in beat ``p`` serves column ``p`` when ``e - p`` lies in -32 to 31,
-column ``p + 64`` when ``e - p - 64`` does, and is idle otherwise. Its window starts
+Slice ``e`` in beat ``p`` serves the low column when ``e - p`` lies in -32 to 31,
+the high column when ``e - p - 64`` does, and is idle otherwise. At ``h`` = 1 of a
+half-pitch band both ranges are -31 to 32. Its window starts
 at the block holding position ``(n_0 - 2 + pos_off) mod 512``, where ``n_0``
 is its depth-0 row. Idle slices output zero.
 
@@ -365,7 +427,7 @@ beat's entry:
      - Stage
      - Source
    * - beat valid, bases of both columns, receive delays of the group's 8 ring
-       positions, pair, position offset and length
+       positions, pair, half-band, position offset and length
      - 2
      - input registers
    * - coefficient set of the bank
@@ -402,7 +464,7 @@ copies, the delay add (registered in the slice), the column pick and window requ
 two cycles of buffer read, the window register, the taps and coefficients picked and
 registered, two partial products per tap (the coefficient split at bit 6), a tap sum
 of three levels per half and one add where the halves meet, and the weight in two
-halves (split at bit 9). Each depth decodes its phase into one-hot lines for the 33
+halves (split at bit 5). Each depth decodes its phase into one-hot lines for the 33
 stored sets, phase ``p`` and ``64 - p`` on the same line, which all six taps share,
 and reverses the picked taps' coefficients for phases above 32.
 
@@ -412,11 +474,15 @@ the bit below its shift, and that bit enters a later add as its carry. The six
 product roundings are the carries of the tap sum's first level, those of even taps
 in the low tree and those of odd taps in the high tree. The ``2^3`` rounding of the
 tap sum is a seventh leaf of the high tree, which still takes three levels. The
-weight is split at bit 9, the contribution's own shift, so that the product of its
-top bit needs no rounding, and the rounding bit of the low 9 bits' product is the
-carry of the add that forms the contribution. For example, ``y = -3`` and
-``w = 171`` give the low product -513, which is -2 after the shift with bit 8 set,
-so the contribution is -1, as ``(-513 + 2^8) >>> 9`` gives.
+weight is split at bit 5, so that both products are short:
+``a = (y w[9:5] + ((y w[4:0]) >>> 5) + 8) >>> 4``. This equals
+``(y w + 2^8) >>> 9``, because ``y w + 2^8 = 2^5 (y w[9:5] + 2^3) + y w[4:0]`` and
+flooring in two steps equals flooring once. The slice's testbench checks it for
+every 19-bit ``y`` and every weight. For example, ``y = -3`` and ``w = 171``
+(``w[9:5]`` = 5, ``w[4:0]`` = 11) give ``-15 + ((-33) >>> 5) + 8 = -9`` and
+``-9 >>> 4 = -1``, as ``(-513 + 2^8) >>> 9`` gives. Against the earlier split at
+bit 9, the slice's layout estimate at full size rose from +1 to +8 ps and its
+report slack fell from +108.4 to +77.0 ps (``make synth-unit``).
 
 Filter size
 ^^^^^^^^^^^
@@ -489,7 +555,9 @@ because its operands reach 25 bits, so the network takes 8 cycles
 (``SUM_LATENCY``). The reduced build adds at most 22-bit operands and takes 4.
 Every flop of a level feeds exactly one adder of the next, and the valid and context
 pipelines drive only their own next stage, so no flop of the network drives loads in
-more than one group and the network needs no copies.
+more than one group. The column tags come from the array as one copy per depth,
+because a single copy driving the masks of all eight depths' trees missed timing by
+103 ps.
 
 Compound accumulator (``cbf_compound``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -521,45 +589,34 @@ registers one copy of the shift per depth, before the shift, and the rounding an
 saturation take one stage each. Without that stage the bank bit of every beat drove
 the shifters of all depths.
 
-The band buffers are registers, one pixel per column, depth and buffer, and they
-take both their writes and their read addresses through one copy per group of
-``GROUP_CHANNELS`` columns:
+Each band buffer holds 8 x 256 pixels in two RAM macros, its two sides, through the
+single-port wrapper. A line of a side is 16 pixels, and one beat is a line of each
+side. The array delivers two columns of every row per cycle, which no raster line
+holds, so the beats are first collected in one of two staging blocks of 16 cycles
+(flops) and each full block is written out one line per cycle while the other fills.
+At full pitch a line holds 16 neighbouring pixels and the two sides take alternate
+lines of the raster. At half pitch ``h`` = 0 fills side 0 with the even columns of
+each 32-column span and ``h`` = 1 fills side 1 with the odd ones, so a raster beat
+reads the same line of both sides and interleaves them. A buffer cannot share a
+macro with another, because any buffer may be read while another fills.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Copy
-     - Per
-     - Holds
-   * - write valid, buffer and column
-     - column group
-     - the pair's column inside the group; the low half of the groups takes tree 0
-       and the high half tree 1
-   * - write pixels
-     - column group
-     - the ``NUM_DEPTHS`` pixels of the group's tree
-   * - read buffer and row
-     - column group
-     - the first image row of the beat
-   * - read chunk
-     - group of ``GROUP_CHANNELS`` beat lanes
-     - which column group fills those lanes
-
-A band's last pixels are therefore written a cycle after its last beat arrives, and
-its buffer is marked ready only then. A beat read from a buffer arrives a cycle
-after its address, so W beats leave through the W register and one skid entry, and
-a read starts only while one of the two is sure to be free when it arrives. With
-``i_w_ready`` held high the output sends a beat in every cycle of a band. Freeing
-the buffer takes one cycle of its own before the next buffer's first read, so a
-backlog drains at 32 beats in 33 cycles at full size, well above the 32 beats that
-the array forms in a band's 64 cycles.
+A half-pitch band takes its buffer and its credit at the first beat of ``h`` = 0
+and is marked ready once the last line of ``h`` = 1 is written. Its eight rows of
+512 bytes leave as four 16-beat bursts. A buffer turns ready when its last staged
+line is written, 16 cycles after the band's last beat at full size. A beat read
+from a buffer arrives a cycle after its address, so W beats leave through the W
+register and one skid entry, and a read starts only while one of the two is sure
+to be free when it arrives. With ``i_w_ready`` held high the output drains a band
+well inside the 64 cycles in which the array forms the next.
 
 An abort holds until the ensemble's ``done`` is taken, before the tag is handed out
 again. The output stage watches the ``done`` handshake itself (``i_done_valid``,
 ``i_done_ready``, ``i_done_tag``) and releases the tag in the cycle that valid and
 ready are both high. A ``done`` that waits for ready releases nothing.
 Prepared bands of an aborted ensemble are still issued, sometimes long after the
-abort, and they are dropped here but still return their credits. An abort and a
+abort, and they are dropped here but still return their credits. This includes the
+``h`` = 1 that always follows an issued ``h`` = 0, so an abort between the halves
+frees the band's buffer once the second half has passed. An abort and a
 release never name the same tag in one cycle, and no abort follows the release of
 its ensemble, since the mark would then fall on the next ensemble of that tag.
 

@@ -753,6 +753,82 @@ first shown by a test that failed, then fixed.
        cycles, which an eqy partition cuts apart. Listed as a known issue.
      - not proved
 
+
+Half-pitch grid revision
+------------------------
+
+The plan for half-pitch grids was reviewed the same way before its design work, by
+a reviewer who had no part in it and read the requirements, the plan and the
+specification of the earlier release. The last three rows came up in the design
+work itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 72
+     - Half pitch, ``K`` = 4, -20 degrees, tile 8 (row 2,048). The band range takes
+       its lowest delay at column 127 (t = 1,986.25, fetch from row 1,984), but
+       column 127.5 has ``d`` = -0.5 and a transmit term of ``-|S| / 2``, so its
+       first tap reads row 1,983, which was never fetched and still holds the
+       previous segment's row. Two rows short at ``K`` = 8.
+     - high
+     - Band ranges and the descriptor's band-span check take both grid ends
+       (column 0 and column 127.5) for either sign of the sine. An assertion checks
+       that every tap the array reads lies inside its band's range.
+     - ``top_half``: single angles at 0 and +-20 degrees, ``K`` = 4 and 8, tiles 8
+       and 9, bit-exact with the tap-range assertion on; ``sched`` unit test
+   * - 73
+     - An RF read error arrives while band 41's ``h`` = 0 is prepared and its
+       ``h`` = 1 is not. ``h`` = 0 issues and takes a band buffer, ``h`` = 1 never
+       does, so the buffer and its credit are never freed, the ensemble never
+       ends and every later record waits.
+     - high
+     - The two halves are one unit of issue. Aborts act only between bands, and an
+       issued ``h`` = 0 is always followed by its ``h`` = 1, which the output stage
+       discards when the ensemble was aborted.
+     - ``top_half_abort``: RF read and image write errors with each half prepared,
+       then the next ensemble's first image write within the bound; assertion that
+       every ``h`` = 0 is followed by its ``h`` = 1
+   * - 74
+     - Half-pitch 8-angle ensembles of 2,560 rows at 20 kHz PRF need 40,960 array
+       cycles per angle against an acquisition every 24,000 cycles. The ring fills
+       in about 7.7 ms and 41 to 47% of acquisitions are dropped.
+     - medium
+     - Not fixed in the array, since doubling it for an optional grid doubles the
+       datapath. The specification states that half-pitch grids keep pace with
+       20 kHz PRF up to 1,280 rows, and the 2,560-row target is 44,940 cycles per
+       angle.
+     - ``top_half_stream`` (1,280 rows at 20 kHz, no drop), ``top_half_overload``
+       (2,560 rows at 20 kHz, whole acquisitions dropped and counted, the rest
+       bit-exact), ``top_half_compound`` (44,940 cycles per angle)
+   * - 75
+     - A window reciprocal truncated for odd half-widths puts every index whose
+       exact value is a whole number one entry low. On the half-pitch grid that
+       skews the apodization of every column between two elements, and accuracy
+       scenes fell to 33 to 39 dB.
+     - medium
+     - Odd entries of ``RECIP`` are rounded up. Even entries stay truncated, which
+       keeps full-pitch images bit for bit.
+     - ``make accuracy`` (half-pitch scenes); ``delay_gen`` unit test
+   * - 76
+     - The saturated-pixel count of a 4,096-row half-pitch image can reach 2^20,
+       which the record's 20-bit count wraps to zero.
+     - low
+     - The count has 21 bits.
+     - ``desc`` unit test
+   * - 77
+     - The abort rule said that an aborted ensemble issues no further bands, which
+       an ``h`` = 1 issued behind its ``h`` = 0 contradicts.
+     - low
+     - The specification counts a half-pitch band as one band of two halves.
+     - ``top_half_abort``
+
 The reviewers also noted, without a change: the flop form of the single-port RAM
 keeps its read data across a write, where the macro's model does not, and no
 instance uses it; the capture writer and the RF write port drive some registered
