@@ -46,7 +46,9 @@ module cbf_interp_slice
   localparam int LOW_W = SAMPLE_W;
   localparam int LOW_PRODUCT_W = SAMPLE_W + PROD_SHIFT + 1;
   localparam int WEIGHT_SPLIT = 5;
-  localparam int WEIGHT_HIGH_W = INTERP_W + APOD_W - WEIGHT_SPLIT;
+  localparam int WEIGHT_TOP_W = APOD_W - WEIGHT_SPLIT;
+  localparam int WEIGHT_HIGH_W = INTERP_W + WEIGHT_TOP_W;
+  localparam int ROW_SPLIT = (INTERP_W + 1) / 2;
   localparam int WEIGHT_LOW_W = INTERP_W;
   localparam int WEIGHT_PRODUCT_W = INTERP_W + WEIGHT_SPLIT + 1;
   localparam int WEIGHT_SHIFT = APOD_SHIFT - WEIGHT_SPLIT;
@@ -85,6 +87,7 @@ module cbf_interp_slice
   typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [LOW_PRODUCT_W-1:0] low_product_t;
   typedef logic signed [FSUM_W-1:0] filter_sum_t;
+  typedef logic [WEIGHT_TOP_W-1:0] weight_top_t;
   typedef logic signed [WEIGHT_HIGH_W-1:0] weight_high_t;
   typedef logic signed [WEIGHT_LOW_W-1:0] weight_low_t;
   typedef logic signed [WEIGHT_PRODUCT_W-1:0] weight_product_t;
@@ -446,7 +449,13 @@ module cbf_interp_slice
   // The low bits of the low product are dropped at its register, and the 2^3 is a
   // constant of the add where the halves meet, which stays below 24 bits because
   // only the contribution's 19 bits above the shift are kept.
+  //
+  // The high product is summed row by row from two kept copies of the high half,
+  // one for the low ROW_SPLIT bits of every row and one for the rest. Each copy
+  // carries about half the load of a single register, which had put this product
+  // 3 ps late in the flat reduced build.
   apod_t           [NUM_DEPTHS-1:0] weight_r;
+  (* keep *)weight_top_t     [           1:0] weight_top_r [NUM_DEPTHS];
   logic            [           1:0] active_r;
   weight_high_t                     weight_high  [NUM_DEPTHS];
   weight_product_t                  weight_low   [NUM_DEPTHS];
@@ -455,13 +464,21 @@ module cbf_interp_slice
 
   always_ff @(posedge i_clk) begin
     weight_r <= i_weight;
+    for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
+      weight_top_r[depth] <= {2{i_weight[depth][APOD_W-1:WEIGHT_SPLIT]}};
+    end
     active_r <= {active_r[0], i_active};
   end
 
   always_comb begin
+    weight_high_t row_mask;
     for (int depth = 0; depth < NUM_DEPTHS; depth++) begin
-      weight_high[depth] = interp_r[depth] *
-          $signed({1'b0, weight_r[depth][APOD_W-1:WEIGHT_SPLIT]});
+      weight_high[depth] = '0;
+      for (int weight_bit = 0; weight_bit < WEIGHT_TOP_W; weight_bit++) begin
+        row_mask = {{(WEIGHT_HIGH_W - ROW_SPLIT) {weight_top_r[depth][1][weight_bit]}},
+                    {ROW_SPLIT{weight_top_r[depth][0][weight_bit]}}};
+        weight_high[depth] += (weight_high_t'(interp_r[depth]) & row_mask) << weight_bit;
+      end
       weight_low[depth] = interp_r[depth] * $signed({1'b0, weight_r[depth][WEIGHT_SPLIT-1:0]});
     end
   end
