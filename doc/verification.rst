@@ -44,6 +44,72 @@ Use cases
    * - ``ensembles_back_to_back``
      - bands of two ensembles in different banks follow each other with no gap
      - ``datapath``
+   * - ``pitch_change_back_to_back``
+     - bands of two ensembles of different pitch follow each other with no gap
+     - ``datapath``
+   * - ``pitch_change``
+     - the compound accumulator's passes change pitch from one tile to the next
+     - ``compound``
+   * - ``pitch_full_to_half``
+     - the scheduler walks a half-pitch ensemble right after a full-pitch one
+     - ``sched``
+   * - ``pitch_half_to_full``
+     - the scheduler walks a full-pitch ensemble right after a half-pitch one
+     - ``sched``
+   * - ``full_pitch_positive_sine``
+     - a full-pitch band is prepared for an angle with a non-negative sine
+     - ``delay_gen``
+   * - ``full_pitch_negative_sine``
+     - a full-pitch band is prepared for an angle with a negative sine
+     - ``delay_gen``
+   * - ``half_pitch_even_positive_sine``
+     - the first half of a half-pitch band, non-negative sine
+     - ``delay_gen``
+   * - ``half_pitch_even_negative_sine``
+     - the first half of a half-pitch band, negative sine
+     - ``delay_gen``
+   * - ``half_pitch_odd_positive_sine``
+     - the second half of a half-pitch band, non-negative sine
+     - ``delay_gen``
+   * - ``half_pitch_odd_negative_sine``
+     - the second half of a half-pitch band, negative sine
+     - ``delay_gen``
+   * - ``half_pitch_halves_back_to_back``
+     - the second half of a half-pitch band starts right behind the first half's last beat
+     - ``delay_gen``
+   * - ``half_pitch_row_zero_single``
+     - row 0 of an even half-pitch column is built with the single element under it
+     - ``delay_gen``
+   * - ``half_pitch_row_zero_pair``
+     - row 0 of an odd half-pitch column is built with the two elements either side
+     - ``delay_gen``
+   * - ``half_waits_for_second``
+     - a prepared first half waits for its second half before it issues
+     - ``sched``
+   * - ``half_second_after_abort``
+     - an abort arrives while a first half is issued and its second half is offered
+     - ``sched``
+   * - ``half_second_issued_aborted``
+     - the second half of an aborted ensemble's band is issued
+     - ``sched``
+   * - ``half_pitch_middle``
+     - a middle angle of a half-pitch tile is added into the compound tile
+     - ``compound``
+   * - ``half_pitch_last``
+     - the last angle of a half-pitch tile goes to the output
+     - ``compound``
+   * - ``desc_half_pitch_accepted``
+     - a half-pitch descriptor passes every check
+     - ``desc``
+   * - ``desc_half_span_rejected``
+     - a half-pitch descriptor fails the band-span check alone
+     - ``desc``
+   * - ``desc_pitch_rejected``
+     - a descriptor with pitch code 2 or 3 fails that check alone
+     - ``desc``
+   * - ``cpl_sat_beyond_full_pitch``
+     - a record counts more saturated pixels than a full-pitch image holds
+     - ``desc``
 
 Corner cases
 ~~~~~~~~~~~~
