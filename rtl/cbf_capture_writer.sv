@@ -581,10 +581,13 @@ module cbf_capture_writer
     resp_valid |-> trk_pend_r[resp_tag] != '0)
   else $error("cbf_capture_writer: response for a tracker with nothing outstanding");
 
+  // The tracker's count takes a response a cycle after the port's, so a response
+  // in the commit's cycle frees a place the count still holds
   a_commit_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit |-> !trk_ended_r[acq_track_r] && trk_pend_r[acq_track_r] != PEND_W'(MAX_OUTSTANDING))
-  else $error("cbf_capture_writer: burst committed to an ended acquisition");
+    commit |-> !trk_ended_r[acq_track_r]
+    && (trk_pend_r[acq_track_r] != PEND_W'(MAX_OUTSTANDING) || (resp_valid && resp_tag == acq_track_r)))
+  else $error("cbf_capture_writer: burst committed to an ended or full acquisition");
 
   // A slot completes only once its acquisition has ended and every response is back
   a_complete_after_responses :
