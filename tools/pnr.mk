@@ -64,11 +64,11 @@ pnr: pnr-check-flow
 	    | tee -a $(PNR_DIR)/summary.txt; \
 	done; exit $$fail
 
-# One unit: synthesis with the stages kept for the equivalence checker, the flow up to
-# its final report, the report reader, then the routed netlist against the RTL. The
-# sources and constraints are copied first, and synthesis, the flow and the
-# reference all read that copy, so that an edit made during the run cannot set the
-# netlist against other RTL.
+# One unit: synthesis with the stages kept for the equivalence checker, the flow through
+# its final report and the GDS merge, the routed netlist against the RTL, then the
+# report reader. The sources and constraints are copied first, and synthesis, the
+# flow and the reference all read that copy, so that an edit made during the run
+# cannot set the netlist against other RTL.
 PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
 PNR_FLOW_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(UNIT)/base
 PNR_FLOW_REPORTS = $(PNR_UNIT_DIR)/flow/reports/asap7/$(UNIT)/base
@@ -94,7 +94,7 @@ pnr-unit: pnr-check-flow
 	@env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_UNIT_DIR)/flow \
 	  PNR_UNIT=$(UNIT) PNR_NETLIST=$(PNR_UNIT_DIR)/synth/$(UNIT).v PNR_SDC=$(PNR_SRC)/$(notdir $(PNR_SDC)) \
-	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) $(PNR_FLOW_RESULTS)/6_final.v elapsed \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_THREADS) finish \
 	  > $(PNR_UNIT_DIR)/flow.log 2>&1 || echo "flow stopped, see flow.log" > $(PNR_UNIT_DIR)/flow.failed
 	@echo "$(UNIT): equivalence"
 	@$(GATESYN) ref --top $(UNIT) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) $(PNR_PARAMETERS) \
@@ -128,6 +128,7 @@ pnr-unit: pnr-check-flow
 	@$(PYTHON) $(PNR_CHECK) --unit $(UNIT) --synth-stat $(PNR_UNIT_DIR)/synth/stat.txt \
 	  --reports $(PNR_FLOW_REPORTS) --logs $(PNR_FLOW_LOGS) --flow-failed $(PNR_UNIT_DIR)/flow.failed \
 	  --equivalence $(PNR_UNIT_DIR)/eq/exit_code --started $(PNR_UNIT_DIR)/started \
+	  --gds $(PNR_FLOW_RESULTS)/6_final.gds \
 	  --parameters "$(PNR_PARAMETERS_$(UNIT))" --record $(PNR_UNIT_DIR)/result.json
 
 # The README table, one row for each unit of PNR_UNITS, from the results that the
