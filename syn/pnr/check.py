@@ -81,6 +81,26 @@ def drc_count(reports, logs):
     return counted
 
 
+def stream_out(gds, merge_log, unit):
+    # Cells that the merge was allowed to leave empty (macros without a GDS view) are
+    # the only empty cells the layout may hold.
+    log = read_text(merge_log)
+    errors = [line for line in log.splitlines() if line.startswith("[ERROR]")]
+    need(not errors, f"GDS merge: {'; '.join(errors[:3])}")
+    allowed = set(re.findall(r"^\[WARNING\] LEF Cell '(\S+)' ignored\. Matches GDS_ALLOW_EMPTY\.$", log, re.M))
+    need(gds.is_file() and gds.stat().st_size > 0, f"missing or empty {gds}")
+    import klayout.db
+    layout = klayout.db.Layout()
+    layout.read(str(gds))
+    tops = [cell.name for cell in layout.top_cells()]
+    need(tops == [unit], f"top cells of {gds} are {tops}, not {unit}")
+    top = layout.cell(unit)
+    need(top.child_instances() > 0 and not top.bbox().empty(), f"{unit} has no instances in {gds}")
+    empty = {cell.name for cell in layout.each_cell() if cell.is_empty()}
+    need(empty <= allowed, f"empty cells in {gds} not allowed by the merge: {', '.join(sorted(empty - allowed))}")
+    return {"gds_bytes": gds.stat().st_size, "gds_cells": layout.cells(), "gds_empty_cells": sorted(empty)}
+
+
 def worst_path(path):
     try:
         checks = read_json(path)["checks"]
@@ -116,7 +136,7 @@ def describe(check):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
-    for name in ("synth-stat", "reports", "logs", "flow-failed", "equivalence", "started"):
+    for name in ("synth-stat", "reports", "logs", "flow-failed", "equivalence", "started", "gds"):
         parser.add_argument(f"--{name}", type=Path, required=True)
     parser.add_argument("--parameters", default="")
     parser.add_argument("--record", type=Path)
@@ -166,6 +186,10 @@ def main():
     if record["unrouted_nets"]:
         failures.append(f"routing: {record['unrouted_nets']} nets unrouted")
 
+    # Stream-out
+    gds = step("GDS", stream_out, args.gds, args.logs / "6_1_merge.log", args.unit) or {}
+    record.update(gds_bytes=gds.get("gds_bytes"), gds_empty_cells=gds.get("gds_empty_cells"))
+
     # Equivalence and wall time
     try:
         code = int(read_text(args.equivalence).strip())
@@ -187,6 +211,7 @@ def main():
                 for corner in ("WC", "BC")),
               f"DRC {shown('drc')}",
               "nets ?" if nets is None else f"nets routed {nets[0] - nets[1]}/{nets[0]}",
+              "GDS ?" if record["gds_bytes"] is None else f"GDS {record['gds_bytes'] / 1e6:.1f} MB",
               f"equivalence {record['equivalence']}",
               f"wall {shown('wall_s')} s"]
     for failure in failures:

@@ -47,6 +47,7 @@ def main():
                 count(result["hold_buffers"]),
                 f"{slack(result['WC_setup'])} / {slack(result['WC_hold'])}",
                 f"{slack(result['BC_setup'])} / {slack(result['BC_hold'])}",
+                "?" if result.get("gds_bytes") is None else f"{result['gds_bytes'] / 1e6:.1f}",
             ]
         )
 
@@ -59,6 +60,7 @@ def main():
         "Hold buffers",
         "WC setup / hold",
         "BC setup / hold",
+        "GDS (MB)",
     ]
     for row in [header] + rows:
         print(f"   * - {row[0]}")
