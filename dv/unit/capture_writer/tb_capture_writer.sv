@@ -14,7 +14,8 @@ module tb_capture_writer;
   localparam int FIFO_ROWS = 32;  // capture FIFO in front of the writer
   localparam int FRAME_STEP = 100;  // 480 MHz / 62.5 MHz = 768 / 100
   localparam int FRAME_PERIOD = 768;
-  localparam int OUT_W = $clog2(16 + 1);
+  localparam int WRITE_LIMIT = 16;  // the RF port's bursts outstanding
+  localparam int OUT_W = $clog2(WRITE_LIMIT + 1);
   localparam longint TIMEOUT_CYCLES = 3_000_000;
   localparam int QUIET_LIMIT = 200_000;
 
@@ -292,6 +293,11 @@ module tb_capture_writer;
   int       beat_seen          [longint];
   release_s release_q          [    $];
   int       claim_pending;
+  int       w_held;
+  int       w_held_max;
+  int       w_limit_cycles;
+  int       w_limit_commits;
+  int       limit_acq          [    2];
 
   // Counters since reset, expected and seen
   int       exp_captured;
@@ -495,6 +501,8 @@ module tb_capture_writer;
     release_q.delete();
     beat_seen.delete();
     w_bursts_in_q = 0;
+    w_held = 0;
+    limit_acq = '{-1, -1};
     last_due = 0;
     claim_pending = -1;
     gen_epoch = 0;
@@ -692,6 +700,20 @@ module tb_capture_writer;
     if (refused) fail("acquisition ring refused a request");
   endfunction
 
+  function automatic int owner_of(longint addr);
+    longint offset;
+    offset = addr - longint'(acq_base);
+    if (offset < 0 || offset >= (longint'(SLOTS) << SLOT_SHIFT)) return -1;
+    return slot_owner[int'(offset>>SLOT_SHIFT)];
+  endfunction
+
+  // Whether every burst still waiting for its response belongs to one acquisition
+  function automatic bit held_by(int id);
+    if (b_q.size() != WRITE_LIMIT - 1) return 1'b0;
+    foreach (b_q[i]) if (b_q[i].acq != id) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Memory: address checks at AW, beats checked against the stimulus once a
   // burst's address and all its beats are in
   function automatic void memory_burst(aw_s aw);
@@ -774,7 +796,13 @@ module tb_capture_writer;
   endfunction
 
   function automatic void memory_sample();
+    bit b_taken;
+    int b_acq;
+    int held_before;
+    b_taken = bvalid && bready;
+    b_acq   = -1;
     if (awvalid && awready) begin
+      if (limit_acq[1] >= 0 && owner_of(longint'(axi_aw.addr)) == limit_acq[1]) w_limit_commits++;
       if (axi_aw.size != 3'd6 || axi_aw.burst != 2'b01 || axi_aw.id != '0
           || axi_aw.cache != 4'b0011 || axi_aw.lock != 1'b0 || axi_aw.prot != 3'b000
           || axi_aw.qos != 4'd0) begin
@@ -794,10 +822,27 @@ module tb_capture_writer;
     if (bvalid && bready) begin
       b_s b;
       b = b_q.pop_front();
+      b_acq = b.acq;
       if (b.acq >= 0) acqs[b.acq].pending--;
     end
+
+    // Bursts held by the port as the bus shows them: last beat taken, response not
+    held_before = w_held + int'(wvalid && wready && axi_w.last);
+    w_held = held_before - int'(b_taken);
+    if (held_before > WRITE_LIMIT) fail($sformatf("%0d write bursts outstanding", held_before));
+    if (held_before > w_held_max) w_held_max = held_before;
+    if (held_before == WRITE_LIMIT) w_limit_cycles++;
+
     while (aw_q.size() > 0 && w_q.size() > aw_q[0].len) begin
       memory_burst(aw_q.pop_front());
+    end
+
+    // A response taken while one acquisition holds the whole limit lets its next
+    // commit through in the following cycle, and that burst's AW comes a cycle later
+    limit_acq[1] = limit_acq[0];
+    limit_acq[0] = -1;
+    if (b_taken && held_before == WRITE_LIMIT && b_acq >= 0 && held_by(b_acq)) begin
+      limit_acq[0] = b_acq;
     end
   endfunction
 
@@ -1018,6 +1063,28 @@ module tb_capture_writer;
     if (overflows != 0) fail($sformatf("%s: the capture FIFO overflowed", label));
   endtask
 
+  // A run at one row per frame that must hold the port's whole limit of bursts
+  task automatic limit_run(string label);
+    w_held_max = 0;
+    w_limit_cycles = 0;
+    w_limit_commits = 0;
+    paced_run(label);
+    $display(
+        "tb_capture_writer: %s held up to %0d write bursts, %0d cycles at %0d, %0d commits at it",
+        label, w_held_max, w_limit_cycles, WRITE_LIMIT, w_limit_commits);
+    if (w_held_max < WRITE_LIMIT) begin
+      fail($sformatf(
+           "%s: at most %0d write bursts outstanding, the limit is %0d",
+           label,
+           w_held_max,
+           WRITE_LIMIT
+           ));
+    end else if (w_limit_commits == 0) begin
+      fail($sformatf(
+           "%s: no burst of one acquisition committed as a response freed its limit", label));
+    end
+  endtask
+
   initial begin
     int seed;
     int ring_drops_before;
@@ -1058,6 +1125,9 @@ module tb_capture_writer;
     hold = 1'b0;
     aw_stall_left = 0;
     w_stall_left = 0;
+    w_held_max = 0;
+    w_limit_cycles = 0;
+    w_limit_commits = 0;
     frame_phase = 0;
     fifo_max = 0;
     overflows = 0;
@@ -1147,6 +1217,30 @@ module tb_capture_writer;
     repeat (150) random_acquisition(4, 0, 10);
     end_epoch();
     paced_run("short acquisitions");
+
+    // Responses about 1 us after the last beat, with AW and W taken at once. One
+    // acquisition then holds all 16 bursts the port allows, and every later commit
+    // waits for a response and goes in the cycle after it.
+    set_axi(100, 100, 495, 510, 0, 1'b0);
+    arm();
+    repeat (2) acquisition(KIND_NORMAL, rand_range(120, 200), 0);
+    end_epoch();
+    limit_run("slow responses");
+
+    // The same limit from a 240-cycle W stall and responses after about 0.75 us, which
+    // without the stall stay a few bursts below it. The rows the capture FIFO took in
+    // during the stall are written back to back once W resumes.
+    set_axi(100, 100, 350, 380, 0, 1'b0);
+    arm();
+    acquisition(KIND_NORMAL, rand_range(300, 400), 0);
+    end_epoch();
+    fork
+      limit_run("W stall and shorter responses");
+      begin
+        while (gen_q.size() > 200) @(negedge clk);
+        w_stall_left = 240;
+      end
+    join
     paced = 1'b0;
 
     // Core reset in mid-traffic with the memory reset alongside, then ARM and a row
