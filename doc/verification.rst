@@ -263,6 +263,10 @@ Flow control
      - 32 RF read bursts are held
      - ``sched``, ``top_compound``, ``top_corners``, ``top_errors``, ``top_reset``,
        ``top_single``, ``top_stream``
+   * - ``rf_writes_at_limit_commit``
+     - a burst is committed while its acquisition's tracker still counts 16 RF write
+       bursts and a response for that tracker is taken
+     - ``capture_writer``
    * - ``rf_aw_backpressure``
      - ``AWVALID`` without ``AWREADY`` on the RF port
      - ``capture_writer``, ``top_compound``, ``top_corners``, ``top_errors``,
