@@ -86,6 +86,7 @@ struct AxiKnobs {
   int rvalid_percent = 100;
   int bvalid_percent = 100;
   int latency = 144;    // 300 ns at 480 MHz
+  int write_latency = -1;  // of B after the last W beat when not negative, else latency
   int extra_max = 0;    // extra random latency per burst
 };
 
@@ -291,7 +292,10 @@ class AxiPort {
     }
   }
 
-  uint64_t latency() { return uint64_t(knobs_.latency) + (knobs_.extra_max > 0 ? rng_.below(uint32_t(knobs_.extra_max) + 1) : 0); }
+  uint64_t latency(bool write = false) {
+    int base = write && knobs_.write_latency >= 0 ? knobs_.write_latency : knobs_.latency;
+    return uint64_t(base) + (knobs_.extra_max > 0 ? rng_.below(uint32_t(knobs_.extra_max) + 1) : 0);
+  }
 
   void accept_aw(const AxiOut& o) {
     last_activity_ = now_;
@@ -339,7 +343,7 @@ class AxiPort {
       hooks_.w_written(*this, b, addr, bytes);
       b.done++;
       if (b.done == b.beats) {
-        b.due = now_ + latency();
+        b.due = now_ + latency(true);
         b_queue_.push_back(b);
         aw_pending_.pop_front();
       }
