@@ -433,6 +433,14 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
        never rises, passes through at least 32 values and reads with ``FREE_MIN``
        equal to it, and a read at the full ring and the read after it return 0 in
        both fields.
+   * - ``top_slow_writes``
+     - both
+     - two acquisitions back to back at the full frame rate (160 rows in the reduced
+       build, 100 at full size) with each capture write response 495 to 510 cycles
+       after its burst's last beat, so that one acquisition holds the 16 unanswered
+       bursts that the capture writer allows. The harness must see 16 bursts of one
+       slot unanswered and never more, no acquisition may be dropped, and the 2-angle
+       image and the captured rows are compared.
    * - ``top_counter_reads``
      - small
      - the 32-bit counters read over APB at random phases and back to back while they
@@ -554,11 +562,12 @@ Memory model
 ~~~~~~~~~~~~
 
 Each port of the top-level harness is a DRAM model that answers in order after 300
-ns (144 cycles). Under random backpressure the model draws, from the test's seed,
-the share of cycles in which each channel is ready or valid, and keeps it for the
-run. The heavy level (``top_compound`` and the reset and epoch tests) draws the
-address and response channels from 40% to 95% and adds up to 96 cycles of latency
-to each burst.
+ns (144 cycles). A test can give the write responses a latency of their own, as
+``top_slow_writes`` does on the RF port. Under random backpressure the model draws,
+from the test's seed, the share of cycles in which each channel is ready or valid,
+and keeps it for the run. The heavy level (``top_compound`` and the reset and epoch
+tests) draws the address and response channels from 40% to 95% and adds up to 96
+cycles of latency to each burst.
 
 The data channels (``RVALID`` and ``WREADY``) are drawn from 70% to 95% at every
 level, because the block may use up to 70% of each channel. A memory that serves
