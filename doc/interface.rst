@@ -301,7 +301,7 @@ half-pitch angle takes twice the array time of a full-pitch angle of the same ro
 RF reads fetch whole groups of four rows, so the last group of an acquisition can
 read up to three rows past ``L`` inside its slot; those rows are never used.
 
-Image rows are written in raster order. The order in which bursts are issued
+Image rows are laid out in raster order. The order in which bursts are issued
 within an ensemble is free, but every pixel of the ensemble is written exactly once.
 
 Memory layout
@@ -332,16 +332,18 @@ bytes (16 pixels), or 64 bytes (32 pixels) at half pitch. Slots stay 1 MiB apart
 
 Slots are used in ring order. Every start seen while armed moves the slot pointer on
 by one, whether its acquisition is captured or dropped, so the slot of a sequence
-number follows from the slot of the epoch's first one. A slot is free again once its
-ensemble has ended, and an acquisition that finds its slot still in use is dropped.
+number follows from the slot of the epoch's first one. An acquisition that finds its
+slot still in use is dropped.
 For example, with every slot full, acquisition 64 is dropped at slot 0 and
 acquisition 65 tries slot 1.
 
 A slot is taken by the start that finds it free, and it stays in use until the ring
 frees it again, even when its acquisition is then dropped in capture or hits a write
-error. The ring frees a slot when its ensemble ends, when it is discarded at an
-epoch end with no ensemble, and at a core reset. A start that finds its slot in use
-changes nothing. ``ACQ_FREE`` shows how many of the 64 slots are free and the lowest
+error. The ring frees an ensemble's slots once the ensemble's RF reads have all
+returned and its last band has been issued to the array, a few hundred cycles before
+its record is written, so a start in between finds its slot free. It also frees a slot
+that is discarded at an epoch end with no ensemble, and every slot at a core reset. A
+start that finds its slot in use changes nothing. ``ACQ_FREE`` shows how many of the 64 slots are free and the lowest
 that number has been since software last read it, so ``FREE_MIN`` = 0 warns that a
 start may have been dropped for want of a slot. The converse does not hold: because
 slots are used in ring order, a start can find its own slot in use while others are
@@ -760,8 +762,8 @@ Counters are 32 bits and wrap. A read returns the value before any increment in 
 same cycle. ``CNT_DROP_RING``, ``CNT_DROP_FIFO``, ``CNT_DISCARDED``,
 ``CNT_IGNORED_FRAMES``, ``CNT_CAPTURE_SAT`` and ``CNT_OUT_SAT`` take an event one
 cycle later than the other counters, because their increments are registered
-before the add, so a read whose access phase is in the cycle after the event still
-returns the count before it. ``IRQ_STATUS.DROP`` and ``IRQ_STATUS.DISCARD`` can
+before the add, so a read set up in the cycle after the event still returns the count
+before it. ``IRQ_STATUS.DROP`` and ``IRQ_STATUS.DISCARD`` can
 therefore lead their counters by one cycle.
 
 Each counter is kept as two 16-bit halves with the carry between them registered,
@@ -1217,9 +1219,12 @@ The array forms 16 pixels per core cycle, so one angle of a 2,560-row image take
 20,480 busy cycles. In the reduced build it forms 4 pixels per core cycle, and the
 same angle takes 10,240 busy cycles. Every angle beamformed adds exactly its pixels
 divided by that rate to ``PERF_BUSY``, which is 8 ``R`` cycles for an image of ``R``
-rows (4 ``R`` in the reduced build), and no other cycle is counted there. Bands are
-issued back to back across tile, angle and ensemble boundaries whenever the rows they
-need have landed. An angle change stalls only when the dependent ranges of the last
+rows (4 ``R`` in the reduced build), and no other cycle is counted there. In the full
+build bands are issued back to back across tile, angle and ensemble boundaries
+whenever the rows they need have landed. The reduced build's band (8 cycles) is
+shorter than the build of its delay table, so its bands are not issued back to back,
+and a 2,560-row angle there takes about 24,400 cycles against its 10,240 busy
+(``make test``, ``top_stream`` at the reduced size). An angle change stalls only when the dependent ranges of the last
 band of one segment and the first band of the next add up to more than about 496 rows
 (above ``K`` = 4 at 20 degrees), for the excess rows plus the read latency.
 Alternating large and small angles in the descriptor shortens such stalls.
