@@ -91,7 +91,8 @@ Ports
    * - ``i_pstrb``
      - in
      - 4
-     - APB4 write strobes; a register is written only where all four are set
+     - APB4 write strobes; a register is written only where all four are set, and a
+       write with fewer is ignored without error
    * - ``i_pprot``
      - in
      - 3
@@ -123,12 +124,13 @@ Ports
 
 Each AXI4 port has the full signal set with these widths: address 40 bits, data 512
 bits, ID 4 bits, ``LEN`` 8 bits. The signal names are the AXI names in lower case
-behind the port prefix (``o_rf_awaddr``, ``i_rf_rvalid``, ``o_img_wstrb``). The
-block drives ``ID`` = 0 on every request, ``SIZE`` = 6 (64 bytes), ``BURST`` = INCR,
+behind the port prefix (``o_rf_awaddr``, ``i_rf_rvalid``, ``o_img_wstrb``). The block
+drives ``ID`` = 0 on every request, ``SIZE`` = 6 (64 bytes), ``BURST`` = INCR,
 ``LOCK`` = 0, ``CACHE`` = 4'b0011, ``PROT`` = 3'b000, ``QOS`` = 0 and full write
-strobes. Every burst is at most 16 beats and aligned to its size, so no burst
-crosses a 4 KiB boundary. ``RREADY`` and ``BREADY`` are low while the core is in
-reset and in the first cycle after it, and high from then on. An ``RRESP`` or ``BRESP`` of SLVERR or DECERR is an error response.
+strobes. Every burst is at most 16 beats and aligned to its size rounded up to a power
+of two, so no burst crosses a 4 KiB boundary. ``RREADY`` and ``BREADY`` are low while
+the core is in reset and in the first cycle after it, and high from then on. An
+``RRESP`` or ``BRESP`` of SLVERR or DECERR is an error response.
 
 Operation
 ---------
@@ -166,7 +168,10 @@ epoch: the capture settings and the interpolation coefficients in the registers 
 taken as one set for the epoch, sent to the frame domain by handshake, and capture
 arms once the frame domain has the set (``STATUS.ARMED``). Writing ``CTRL.DISARM``,
 writing ``CTRL.ARM`` while armed, a frame-domain reset and a core reset each end the
-current epoch.
+current epoch. After a ``DISARM`` written while armed, a start is still numbered in
+the ending epoch if the frame clock edge that samples it is no later than the fourth
+after the core clock edge that ends the third cycle after the write's access phase
+(the fifth when a synchronizer resolves late). Later starts are ignored.
 
 Every acquisition start seen while armed takes the next sequence number of the
 epoch, starting at 0, whether the acquisition is captured or lost. Ensembles take
@@ -254,7 +259,10 @@ shared by every channel. Row ``n`` of the slot holds ``y[n]`` of every channel.
 
 Each 128-sample row crosses to the core through a FIFO of 32 rows and is written to
 DRAM in bursts of four rows. The FIFO absorbs write-channel stalls of about 240 core
-cycles at the full frame rate. Three things can keep an acquisition out of the ring:
+cycles at the full frame rate. At the full frame rate capture keeps pace while every
+write response arrives within 1 µs of its burst's last beat. Slower responses fill
+the FIFO, and acquisitions are then dropped and counted. Three things can keep an
+acquisition out of the ring:
 
 .. list-table::
    :header-rows: 1
@@ -343,11 +351,11 @@ error. The ring frees an ensemble's slots once the ensemble's RF reads have all
 returned and its last band has been issued to the array, a few hundred cycles before
 its record is written, so a start in between finds its slot free. It also frees a slot
 that is discarded at an epoch end with no ensemble, and every slot at a core reset. A
-start that finds its slot in use changes nothing. ``ACQ_FREE`` shows how many of the 64 slots are free and the lowest
-that number has been since software last read it, so ``FREE_MIN`` = 0 warns that a
-start may have been dropped for want of a slot. The converse does not hold: because
-slots are used in ring order, a start can find its own slot in use while others are
-free, so ``CNT_DROP_RING`` is the count of drops.
+start that finds its slot in use changes nothing. ``ACQ_FREE`` shows how many of the
+64 slots are free and the lowest that number has been since software last read it, so
+``FREE_MIN`` = 0 warns that a start may have been dropped for want of a slot. The
+converse does not hold: because slots are used in ring order, a start can find its own
+slot in use while others are free, so ``CNT_DROP_RING`` is the count of drops.
 
 Descriptor
 ----------
@@ -484,7 +492,7 @@ descriptor order.
      - output pixels saturated
    * - 5
      - [31:0]
-     - core cycles from the ensemble's start to its record
+     - core cycles from the ensemble's start to the forming of its record
    * - 6
      - [31:0]
      - ``USER`` of the descriptor
@@ -520,6 +528,11 @@ descriptor order.
      - 7
      - its epoch ended before all its acquisitions arrived
 
+Word 5 counts the cycles from the first in which ``STATUS.BUSY`` counts the ensemble,
+the one after it starts, up to and including the cycle in which its record is formed,
+so it includes any wait behind the ensemble ahead. The record is formed three cycles
+before its ``AWVALID`` rises, or earlier when the image write address channel is busy.
+
 A record is written after the last image write response of its ensemble, or, for an
 ensemble that writes no image, once its processing has ended. An ensemble starts
 only when a completion entry is free, so an unread record is never overwritten. The
@@ -528,8 +541,12 @@ running ensembles, an ensemble starts only while
 ``(CPL_HEAD + reserved - CPL_TAIL) mod CPL_SIZE < CPL_SIZE - 1``. ``CPL_SIZE`` must
 therefore be at least 2, and the same rule applies to the descriptor ring, which is
 empty when ``DESC_HEAD`` equals ``DESC_TAIL``. A ring index at or above its ring
-size counts as an empty descriptor ring or a full completion ring. After the record's write response ``CPL_HEAD`` advances and,
-when the descriptor asks, ``IRQ_STATUS.RECORD`` is set.
+size counts as an empty descriptor ring or a full completion ring.
+
+Counted from the handshake of a record's write response, the record is seen in
+``CPL_HEAD`` by a read set up two cycles later, and in ``CNT_ENSEMBLES``,
+``CNT_ABORTED`` and, when the descriptor asks, ``IRQ_STATUS.RECORD`` by a read set up
+three cycles later.
 
 Registers
 ---------
@@ -562,7 +579,9 @@ register is ignored without error. Reserved bits read 0.
      - ``CTRL``
      - RW
      - 0
-     - [0] ``ENABLE`` descriptor engine; [1] ``ARM`` (write 1, reads 0);
+     - [0] ``ENABLE`` descriptor engine (when cleared, no further descriptor is read,
+       and the ensembles of descriptors already read run on to their records);
+       [1] ``ARM`` (write 1, reads 0);
        [2] ``DISARM`` (write 1, reads 0); [3] ``RESUME`` (write 1, clears a halt)
    * - 0x00C
      - ``STATUS``
@@ -789,7 +808,8 @@ it returns the count before the free.
 shadowed: a write changes only the register and takes effect at the next
 ``CTRL.ARM``. The ring bases and sizes must be written only while ``CTRL.ENABLE`` is
 0 and capture is disarmed. In the reduced build ``OFFSET`` has 16 entries and
-``MASK`` one word.
+``MASK`` one word, whose bits [31:16] are reserved, and the other ``OFFSET`` and
+``MASK`` offsets are not listed there, so an access to them returns ``PSLVERR``.
 
 The reserved coefficient words read 0, ignore writes and give no ``PSLVERR``, so a
 table written for another coefficient map loads without any error and gives wrong
@@ -835,6 +855,9 @@ which no output buffer is free counts under ``PERF_STALL_OUT``.
        acquisitions of the next ensemble are looked up and all are complete, or
        while the last bands drain to the image port
 
+For an aborted ensemble ``PERF_ANGLES`` counts the angles whose last band was issued
+before the abort.
+
 A halt adds no cause of its own. While the engine is halted and the array is empty,
 a cycle counts under ``PERF_STARVED`` as long as the next ensemble waits for an
 acquisition or the next descriptor for its starts, and under ``PERF_IDLE`` once the
@@ -861,6 +884,9 @@ Where requests meet
      - the bit stays set
    * - ``CTRL.ARM`` while ``STATUS.ARMING``
      - ignored
+   * - ``CTRL.ARM`` or ``CTRL.DISARM`` near the end of an arming
+     - judged by the arming's state in the cycle after the write's access phase,
+       while a read of ``STATUS`` shows the state of its own setup cycle
    * - ``CTRL.ARM`` and ``CTRL.DISARM`` in one write
      - ``DISARM`` is ignored, the write arms
    * - ``DESC_TAIL`` written while the engine reads the descriptor at the old tail
@@ -1080,8 +1106,10 @@ Settled cases
      - a bit is set for each lost acquisition numbered below ``T``; an angle with a
        write error is not marked dropped
    * - ensemble numbers
-     - every descriptor with a valid count takes one, invalid ones included; a
-       descriptor that halts the engine takes none and writes no record
+     - every descriptor with a valid count takes one, invalid ones included. A
+       descriptor that halts the engine takes none, takes no sequence numbers and
+       writes no record, so the next descriptor takes its numbers, after a bad count
+       as after a descriptor read error
    * - record write error
      - the engine halts with ``HALT_CAUSE`` = 2. The failed record is not written
        again and takes no entry: ``CPL_HEAD`` stays, so the next record goes into
@@ -1098,6 +1126,9 @@ Settled cases
        at least one is counted
    * - ``CNT_CAPTURED``
      - acquisitions written to the ring without error
+   * - ``CNT_CAPTURE_SAT``
+     - counts the saturated samples of every acquisition, including one dropped for
+       want of a slot or in capture
    * - an acquisition dropped for want of a slot and also overflowing the FIFO
      - counted once, in ``CNT_DROP_RING``; every dropped acquisition is counted in
        exactly one drop counter
@@ -1150,9 +1181,14 @@ in ensemble order, so an aborted ensemble that was prefetched behind an older on
 ends after that one. When every response arrives within 1 µs, the aborted
 ensemble's record is written, and the next ensemble (if its acquisitions are ready)
 issues its first band, within 4,096 core cycles of the later of the error response
-and the end of the ensemble ahead of it. A halted engine starts nothing new until
-``CTRL.RESUME``, and the descriptor that caused the halt is skipped (``DESC_HEAD``
-moves past it).
+and the end of the ensemble ahead of it. A band is issued three cycles before it
+reaches the array. At the ports the bound shows in the first image write of a next
+ensemble of one angle at full pitch, whose first band is an output band. That write's
+``AWVALID`` rises 117 core cycles after the band is issued (43 in the reduced build)
+while no earlier burst or record waits on the image write address channel, so within
+4,213 cycles of the same reference (4,139 in the reduced build). A halted engine
+starts nothing new until ``CTRL.RESUME``, and the descriptor that caused the halt is
+skipped (``DESC_HEAD`` moves past it).
 
 Resets
 ------
@@ -1165,10 +1201,12 @@ arming, and holds its FIFO side in reset until both sides are out of reset.
 
 A frame-domain reset alone aborts the acquisition in progress (its slot is marked
 dropped once its writes have completed) and disarms capture, because starts that
-arrive during the reset cannot be counted. The epoch ends with the starts seen
-before the reset, so an ensemble that still needed acquisitions ends with
-``EPOCH_END``. Software re-arms capture with the transmit sequence at angle 0. The
-capture settings are sent again with the arming.
+arrive during the reset cannot be counted. An acquisition whose last rows are still in
+the frame pipeline when the reset is taken is either kept whole or dropped and counted.
+Which of the two is free, but such an acquisition is never kept short. The epoch ends
+with the starts seen before the reset, so an ensemble that still needed acquisitions
+ends with ``EPOCH_END``. Software re-arms capture with the transmit sequence at
+angle 0. The capture settings are sent again with the arming.
 
 The frame domain gathers its counts of ignored frames and saturated samples and sends
 them to the core in one handshake every six frame cycles, so a frame-domain reset loses
@@ -1217,17 +1255,18 @@ Performance
 
 The array forms 16 pixels per core cycle, so one angle of a 2,560-row image takes
 20,480 busy cycles. In the reduced build it forms 4 pixels per core cycle, and the
-same angle takes 10,240 busy cycles. Every angle beamformed adds exactly its pixels
-divided by that rate to ``PERF_BUSY``, which is 8 ``R`` cycles for an image of ``R``
-rows (4 ``R`` in the reduced build), and no other cycle is counted there. In the full
-build bands are issued back to back across tile, angle and ensemble boundaries
-whenever the rows they need have landed. The reduced build's band (8 cycles) is
-shorter than the build of its delay table, so its bands are not issued back to back,
-and a 2,560-row angle there takes about 24,400 cycles against its 10,240 busy
-(``make test``, ``top_stream`` at the reduced size). An angle change stalls only when the dependent ranges of the last
-band of one segment and the first band of the next add up to more than about 496 rows
-(above ``K`` = 4 at 20 degrees), for the excess rows plus the read latency.
-Alternating large and small angles in the descriptor shortens such stalls.
+same angle takes 10,240 busy cycles. Every angle beamformed while ``CTRL.ENABLE`` is
+set adds exactly its pixels divided by that rate to ``PERF_BUSY``, which is 8 ``R``
+cycles for an image of ``R`` rows (4 ``R`` in the reduced build), and no other cycle
+is counted there. In the full build bands are issued back to back across tile, angle
+and ensemble boundaries whenever the rows they need have landed. The reduced build's
+band (8 cycles) is shorter than the build of its delay table, so its bands are not
+issued back to back, and a 2,560-row angle there takes about 24,400 cycles against its
+10,240 busy (``make test``, ``top_stream`` at the reduced size). An angle change
+stalls only when the dependent ranges of the last band of one segment and the first
+band of the next add up to more than about 496 rows (above ``K`` = 4 at 20 degrees),
+for the excess rows plus the read latency. Alternating large and small angles in the
+descriptor shortens such stalls.
 
 A half-pitch grid keeps the array's 16 pixels per cycle, so its angle of ``R`` rows
 takes 16 ``R`` busy cycles (8 ``R`` in the reduced build), 40,960 for 2,560 rows.
