@@ -830,11 +830,12 @@ work itself.
      - ``top_half_abort``
 
 The reviewers also noted, without a change: the flop form of the single-port RAM
-keeps its read data across a write, where the macro's model does not, and no
-instance uses it; the capture writer and the RF write port drive some registered
-outputs without an ``_r`` register of their own; the equal write-sample copies of
-the channel buffers stay apart only through the synthesis setting that keeps
-equal registers; a cycle in which the next band waits to be handed to the delay
-generator with no output credit free counts as ``PERF_STALL_DELAY``; and the
-capture writer's entry ready, now a flop, still reaches about 1,850 flop enables of
-capture at full size.
+keeps its read data across a write, where the macro's model does not, and the
+reduced build's output stage uses it, because its band buffers are two lines deep,
+so every reduced-size run has its output stage on that form; the capture writer and
+the RF write port drive some registered outputs without an ``_r`` register of their
+own; the equal write-sample copies of the channel buffers stay apart only through
+the synthesis setting that keeps equal registers; a cycle in which the next band
+waits to be handed to the delay generator with no output credit free counts as
+``PERF_STALL_DELAY``; and the capture writer's entry ready, now a flop, still
+reaches about 1,850 flop enables of capture at full size.
