@@ -168,7 +168,8 @@ epoch: the capture settings and the interpolation coefficients in the registers 
 taken as one set for the epoch, sent to the frame domain by handshake, and capture
 arms once the frame domain has the set (``STATUS.ARMED``). Writing ``CTRL.DISARM``,
 writing ``CTRL.ARM`` while armed, a frame-domain reset and a core reset each end the
-current epoch. After a ``DISARM`` written while armed, a start is still numbered in
+current epoch. A ``DISARM`` written while armed clears ``STATUS.ARMED`` for a read set
+up two cycles after the write's access phase, and a start is still numbered in
 the ending epoch if the frame clock edge that samples it is no later than the fourth
 after the core clock edge that ends the third cycle after the write's access phase
 (the fifth when a synchronizer resolves late). Later starts are ignored.
@@ -258,7 +259,8 @@ The equalizer is centered, so it adds no delay, and ``c0`` = 1024 with
 shared by every channel. Row ``n`` of the slot holds ``y[n]`` of every channel.
 
 Each 128-sample row crosses to the core through a FIFO of 32 rows and is written to
-DRAM in bursts of four rows. The FIFO absorbs write-channel stalls of about 240 core
+DRAM in bursts of four rows, of which at most 16 are left without their write
+response. The FIFO absorbs write-channel stalls of about 240 core
 cycles at the full frame rate. At the full frame rate capture keeps pace while every
 write response arrives within 1 µs of its burst's last beat. Slower responses fill
 the FIFO, and acquisitions are then dropped and counted. Three things can keep an
@@ -855,8 +857,11 @@ which no output buffer is free counts under ``PERF_STALL_OUT``.
        acquisitions of the next ensemble are looked up and all are complete, or
        while the last bands drain to the image port
 
-For an aborted ensemble ``PERF_ANGLES`` counts the angles whose last band was issued
-before the abort.
+For an aborted ensemble ``PERF_BUSY`` counts every band that runs through the array,
+including the prepared bands issued after the abort, and ``PERF_ANGLES`` counts the
+angles whose last band was issued before the abort. ``PERF_ANGLES`` does not follow
+``CTRL.ENABLE``, so an angle completed after ``ENABLE`` is cleared is counted there but
+not in ``PERF_BUSY``.
 
 A halt adds no cause of its own. While the engine is halted and the array is empty,
 a cycle counts under ``PERF_STARVED`` as long as the next ensemble waits for an
@@ -1172,9 +1177,10 @@ Errors and aborts
    * - invalid descriptor
      - see Descriptor
 
-An aborted ensemble issues no further reads or bands. A half-pitch band counts as
-one band of two halves, so the second half of a band whose first half was issued
-still runs through the array. Its outstanding read and write responses are awaited
+An aborted ensemble issues no further reads and prepares no further bands. Bands it
+had prepared before the abort are still issued and run through the array, and a
+half-pitch band counts as one band of two halves, so the second half of a band whose
+first half was issued still runs through the array. Its outstanding read and write responses are awaited
 and discarded, its bands in flight produce no image writes, its slots are freed and its record carries the cause. Other ensembles,
 including the one being prefetched or drained beside it, are untouched. Records stay
 in ensemble order, so an aborted ensemble that was prefetched behind an older one
@@ -1255,8 +1261,8 @@ Performance
 
 The array forms 16 pixels per core cycle, so one angle of a 2,560-row image takes
 20,480 busy cycles. In the reduced build it forms 4 pixels per core cycle, and the
-same angle takes 10,240 busy cycles. Every angle beamformed while ``CTRL.ENABLE`` is
-set adds exactly its pixels divided by that rate to ``PERF_BUSY``, which is 8 ``R``
+same angle takes 10,240 busy cycles. Every angle beamformed wholly while ``CTRL.ENABLE``
+is set adds exactly its pixels divided by that rate to ``PERF_BUSY``, which is 8 ``R``
 cycles for an image of ``R`` rows (4 ``R`` in the reduced build), and no other cycle
 is counted there. In the full build bands are issued back to back across tile, angle
 and ensemble boundaries whenever the rows they need have landed. The reduced build's
