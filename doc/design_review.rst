@@ -828,6 +828,26 @@ work itself.
      - low
      - The specification counts a half-pitch band as one band of two halves.
      - ``top_half_abort``
+   * - 78
+     - Write responses come 495 to 510 cycles after their last beat at the full frame
+       rate, so one acquisition holds all 16 of the RF port's bursts. In the cycle
+       after a response the port takes the next commit, while the capture writer's
+       tracker, which takes the response a cycle later, still counts 16, and
+       ``a_commit_owner`` stops a legal run.
+     - low
+     - The assertion allows for a response to the committing tracker in the same
+       cycle. The logic was right and its netlist is unchanged.
+     - ``top_slow_writes``; ``capture_writer`` unit test (slow responses, and a W
+       stall with shorter responses); cover point ``rf_writes_at_limit_commit``
+   * - 79
+     - The layout flow stopped at its final report, so no unit was ever streamed
+       out, and a cell without a GDS view or a fault of the layer map would first
+       show at hand-off.
+     - medium
+     - Each unit's flow runs through the GDS merge, and the report reader fails a
+       unit whose GDS is missing, empty, topped by another cell or holds an empty
+       cell the merge was not allowed to leave empty.
+     - ``make pnr`` (every unit)
 
 The reviewers also noted, without a change: the flop form of the single-port RAM
 keeps its read data across a write, where the macro's model does not, and the
