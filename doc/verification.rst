@@ -441,6 +441,21 @@ test`` runs every test at the reduced size and the first seed of ``top_single`` 
        bursts that the capture writer allows. The harness must see 16 bursts of one
        slot unanswered and never more, no acquisition may be dropped, and the 2-angle
        image and the captured rows are compared.
+   * - ``top_write_pace``
+     - both
+     - two 4,096-row acquisitions back to back at the full frame rate with each
+       capture write response 445 to 460 cycles after its burst's last beat, which
+       capture must keep pace with. The harness must see 16 bursts unanswered and
+       never more, no acquisition may be dropped, and the image and the captured rows
+       are compared. A third acquisition at 540 to 560 cycles must then be dropped in
+       capture, counted in ``CNT_DROP_FIFO`` and set ``IRQ_STATUS.DROP``, and a fourth
+       at the memory's own latency is captured and beamformed. The dropped acquisition
+       is angle 0 of a 2-angle ensemble (record ``DROPPED``, mask 0x1), because the
+       model ends an acquisition only at its last frame and would not yet expect the
+       record of an ensemble whose only angle was dropped. Each run prints, for every
+       acquisition, the response times, the most bursts unanswered and the most rows
+       not yet written behind the frame input. ``+pace_min=N`` moves the first window
+       to N to N + 15 cycles.
    * - ``top_counter_reads``
      - small
      - the 32-bit counters read over APB at random phases and back to back while they
@@ -563,9 +578,9 @@ Memory model
 
 Each port of the top-level harness is a DRAM model that answers in order after 300
 ns (144 cycles). A test can give the write responses a latency of their own, as
-``top_slow_writes`` does on the RF port. Under random backpressure the model draws,
-from the test's seed, the share of cycles in which each channel is ready or valid,
-and keeps it for the run. The heavy level (``top_compound`` and the reset and epoch
+``top_slow_writes`` and ``top_write_pace`` do on the RF port. Under random
+backpressure the model draws, from the test's seed, the share of cycles in which
+each channel is ready or valid, and keeps it for the run. The heavy level (``top_compound`` and the reset and epoch
 tests) draws the address and response channels from 40% to 95% and adds up to 96
 cycles of latency to each burst.
 
