@@ -260,11 +260,11 @@ shared by every channel. Row ``n`` of the slot holds ``y[n]`` of every channel.
 
 Each 128-sample row crosses to the core through a FIFO of 32 rows and is written to
 DRAM in bursts of four rows, of which at most 16 are left without their write
-response. The FIFO absorbs write-channel stalls of about 240 core
-cycles at the full frame rate. At the full frame rate capture keeps pace while every
-write response arrives within 1 µs of its burst's last beat. Slower responses fill
-the FIFO, and acquisitions are then dropped and counted. Three things can keep an
-acquisition out of the ring:
+response. The FIFO absorbs write-channel stalls of about 240 core cycles at the full
+frame rate. At the full frame rate capture keeps pace while every write response
+arrives within 460 core cycles (about 0.96 µs) of its burst's last beat. Slower
+responses fill the FIFO, and acquisitions are then dropped and counted. Three things
+can keep an acquisition out of the ring:
 
 .. list-table::
    :header-rows: 1
