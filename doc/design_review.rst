@@ -848,6 +848,17 @@ work itself.
        unit whose GDS is missing, empty, topped by another cell or holds an empty
        cell the merge was not allowed to leave empty.
      - ``make pnr`` (every unit)
+   * - 80
+     - The specification gave the write-channel stalls that capture absorbs but no
+       response latency up to which it keeps pace. At responses 495 to 510 cycles
+       after the last beat, 16 unanswered bursts turn over every 31.7 cycles on
+       average against one burst every 30.72 at the full frame rate, and two
+       4,096-row acquisitions back to back are dropped.
+     - medium
+     - The specification states that capture keeps pace at the full frame rate while
+       every response arrives within 460 cycles, and that slower responses fill the
+       FIFO and drop whole acquisitions, which are counted.
+     - ``top_write_pace`` (445 to 460 cycles kept, 540 to 560 dropped and counted)
 
 The reviewers also noted, without a change: the flop form of the single-port RAM
 keeps its read data across a write, where the macro's model does not, and the
