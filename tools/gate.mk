@@ -66,7 +66,10 @@ gate-xreset:
 # where no arm of a unique case matches (its findings list them), so an x of the
 # reference may take any value. The synthesis run's stages guide the pairing of
 # registers. Both clocks are listed, and with two clocks the pulse
-# rule is off, which leaves glitches and crossings to the timing checks.
+# rule is off. Registers are free, so a synchronizer fed through logic or joined
+# with another register still passes, and the constraints only bound the delay
+# between the clocks. This netlist's crossings are therefore not checked. make pnr
+# pairs the registers of cbf_capture, in a synthesis of its own (see the tools notes).
 GATE_EQ_JOB = $(GATE_DIR)/eq/job.yaml
 gate-eq:
 	$(call gate_inputs,$(GATE_LIBS) $(GATE_STAGES)/ladder.txt)

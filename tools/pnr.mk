@@ -43,6 +43,14 @@ PNR_MEM_MAX_BITS ?= 16384
 
 PNR_THREADS ?= $(JOBS)
 
+# Units with both clocks keep the source's register names and get the source in
+# words with their flip-flops, for a second proof that pairs every register. The
+# first proof leaves registers free, which a synchronizer fed through logic passes.
+# A unit with the frame clock that is not listed here fails its proof.
+PNR_PAIRED_UNITS ?= cbf_capture
+PNR_PAIRED = $(filter $(UNIT),$(PNR_PAIRED_UNITS))
+PNR_PAIRED_SYNTH = $(if $(PNR_PAIRED),--registers keep --undefined fixed --words $(PNR_UNIT_DIR)/eq/in/words.v)
+
 pnr_empty :=
 pnr_space := $(pnr_empty) $(pnr_empty)
 pnr_comma := ,
@@ -65,8 +73,8 @@ pnr: pnr-check-flow
 	done; exit $$fail
 
 # One unit: synthesis with the stages kept for the equivalence checker, the flow through
-# its final report and the GDS merge, the routed netlist against the RTL, then the
-# report reader. The sources and constraints are copied first, and synthesis, the
+# its final report and the GDS merge, the routed netlist against the RTL (and, for a
+# unit of PNR_PAIRED_UNITS, register by register), then the report reader. The sources and constraints are copied first, and synthesis, the
 # flow and the reference all read that copy, so that an edit made during the run
 # cannot set the netlist against other RTL.
 PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
@@ -86,7 +94,7 @@ pnr-unit: pnr-check-flow
 	@echo "$(UNIT): synthesis"
 	@$(GATESYN) --top $(UNIT) $(addprefix --lib ,$(PNR_SYNTH_LIBS)) --threads $(PNR_THREADS) \
 	  $(PNR_PARAMETERS) $(addprefix --dont-use ,$(PNR_DONT_USE)) --sdc $(PNR_SRC)/$(notdir $(PNR_SDC)) --same-polarity \
-	  --mem-max-bits $(PNR_MEM_MAX_BITS) --stages $(PNR_UNIT_DIR)/eq/in/stages \
+	  --mem-max-bits $(PNR_MEM_MAX_BITS) $(PNR_PAIRED_SYNTH) --stages $(PNR_UNIT_DIR)/eq/in/stages \
 	  --stat $(PNR_UNIT_DIR)/synth/stat.txt -o $(PNR_UNIT_DIR)/synth/$(UNIT).v \
 	  $(PNR_SOURCES) > $(PNR_UNIT_DIR)/synth/synth.log 2>&1 \
 	  || { tail -20 $(PNR_UNIT_DIR)/synth/synth.log; echo "$(UNIT) FAIL synthesis"; exit 1; }
@@ -119,11 +127,24 @@ pnr-unit: pnr-check-flow
 	  "report_json: 'report.json'" > $(PNR_UNIT_DIR)/eq/job.yaml
 	@if grep -qw i_frame_clk $(PNR_UNIT_DIR)/synth/$(UNIT).v; then \
 	  echo "control_rule: off" >> $(PNR_UNIT_DIR)/eq/job.yaml; fi
+	@if [ -n "$(PNR_PAIRED)" ]; then \
+	  sed -e "s|'in/ref.v', 'in/ref.v.boxes'|'in/words.v', 'in/ref.v.boxes'|" -e '/^control_rule: /d' \
+	    -e 's|^coarse_cells: .*|coarse_cells: words|' -e "s|^report_json: .*|report_json: 'paired.json'|" \
+	    $(PNR_UNIT_DIR)/eq/job.yaml > $(PNR_UNIT_DIR)/eq/paired.yaml; \
+	  printf '%s\n' "registers: paired" "control_rule: on" "controls: plain" \
+	    "keep_registered: ['@synchronizers']" >> $(PNR_UNIT_DIR)/eq/paired.yaml; fi
 	@if [ -f $(PNR_UNIT_DIR)/eq/ref.failed ] || [ ! -f $(PNR_UNIT_DIR)/eq/in/net.v ]; then \
 	  echo 5 > $(PNR_UNIT_DIR)/eq/exit_code; \
+	elif grep -qw i_frame_clk $(PNR_UNIT_DIR)/synth/$(UNIT).v && [ -z "$(PNR_PAIRED)" ]; then \
+	  echo "$(UNIT) has the frame clock but is not in PNR_PAIRED_UNITS" > $(PNR_UNIT_DIR)/eq/eq.log; \
+	  echo 5 > $(PNR_UNIT_DIR)/eq/exit_code; \
 	else \
-	  cd $$(realpath $(PNR_UNIT_DIR)/eq) && $(EQCHECK) --config job.yaml > eq.log 2>&1; \
-	  echo $$? > exit_code; \
+	  cd $$(realpath $(PNR_UNIT_DIR)/eq) && $(EQCHECK) --config job.yaml > eq.log 2>&1; code=$$?; \
+	  if [ $$code -eq 0 ] && [ -n "$(PNR_PAIRED)" ]; then \
+	    if [ -s in/words.v ]; then $(EQCHECK) --config paired.yaml > paired.log 2>&1; code=$$?; \
+	    else echo "no words from synthesis" > paired.log; code=5; fi; \
+	  fi; \
+	  echo $$code > exit_code; \
 	fi
 	@$(PYTHON) $(PNR_CHECK) --unit $(UNIT) --synth-stat $(PNR_UNIT_DIR)/synth/stat.txt \
 	  --reports $(PNR_FLOW_REPORTS) --logs $(PNR_FLOW_LOGS) --flow-failed $(PNR_UNIT_DIR)/flow.failed \
