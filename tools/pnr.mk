@@ -74,9 +74,10 @@ pnr: pnr-check-flow
 
 # One unit: synthesis with the stages kept for the equivalence checker, the flow through
 # its final report and the GDS merge, the routed netlist against the RTL (and, for a
-# unit of PNR_PAIRED_UNITS, register by register), then the report reader. The sources and constraints are copied first, and synthesis, the
-# flow and the reference all read that copy, so that an edit made during the run
-# cannot set the netlist against other RTL.
+# unit of PNR_PAIRED_UNITS, register by register), then the report reader. The
+# sources and constraints are copied first, and synthesis, the flow and the
+# reference all read that copy, so that an edit made during the run cannot set the
+# netlist against other RTL.
 PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
 PNR_FLOW_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(UNIT)/base
 PNR_FLOW_REPORTS = $(PNR_UNIT_DIR)/flow/reports/asap7/$(UNIT)/base
